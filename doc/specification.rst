@@ -1,0 +1,565 @@
+==========================================
+Cunningham-QEC Decoder Specification
+==========================================
+
+1 Design
+========
+
+Cunningham-QEC decodes one stabilizer type of a rotated surface-code memory
+of distance ``D`` (17 in the product) as a stream of syndrome rounds. Time is
+cut into segments of ``D`` rounds that alternate core and seam, starting with
+core segment 0 at round 0. Segment ``2k`` is core ``k`` and segment ``2k+1``
+is seam ``k``. Window A_k decodes core ``k`` with the two neighbouring seams
+as buffer and commits the core. Window B_k decodes seam ``k`` together with
+the artificial defects handed over by A_k and A_(k+1), and commits the seam.
+Every segment is committed by exactly one window, and its frame leaves the
+block in segment order.
+
+This document fixes the decoding rules exactly, so that the reference model
+and the RTL agree bit for bit on every window, and it fixes the interfaces
+between the units. The ports, frame format and registers seen from outside
+are in the Cunningham-QEC Interface Specification.
+
+The top level ``cq_decoder`` has the parameters in the following table.
+
+============== ======= ==================================================
+Parameter      Default Meaning
+============== ======= ==================================================
+``D``          17      code distance, odd, 3 or more
+``CHECK_TYPE`` 0       0 decodes Z checks (X errors), 1 decodes X checks
+``NUM_ENGINES`` 4      engine slices in the pool
+``MAX_DEFECTS`` 1024   defects held per window and per segment bank
+``RING_SLOTS`` 8       segment slots in the ring, a power of two
+============== ======= ==================================================
+
+2 Geometry
+==========
+
+2.1 Numbering
+-------------
+
+Data qubit ``(r, c)``, with ``0 <= r, c < D``, has index ``r*D + c``. A
+plaquette sits at corner ``(i, j)`` with ``0 <= i, j <= D`` and contains the
+data qubits ``(i-1, j-1)``, ``(i-1, j)``, ``(i, j-1)`` and ``(i, j)`` that
+exist. The plaquettes of each type are listed below.
+
+====================== ===================================== =====================================
+Plaquettes             Z checks (``CHECK_TYPE = 0``)         X checks (``CHECK_TYPE = 1``)
+====================== ===================================== =====================================
+Bulk, ``1..D-1``       ``i + j`` even                        ``i + j`` odd
+Boundary, weight two   ``j = 0`` or ``j = D``, ``i + j`` even ``i = 0`` or ``i = D``, ``i + j`` odd
+====================== ===================================== =====================================
+
+Stabilizers of the decoded type are numbered ``0`` to ``(D*D-1)/2 - 1`` in
+row-major order of ``(i, j)``. At ``D = 3`` the Z checks are
+{0,1,3,4}, {2,5}, {3,6}, {4,5,7,8} and the X checks are {0,1}, {1,2,4,5},
+{3,4,6,7}, {7,8}.
+
+2.2 Directions and edges
+------------------------
+
+Each stabilizer has four spatial directions and two temporal ones, in the
+fixed order below. This order is used by every step that visits directions,
+and it puts the spatial directions before the temporal ones.
+
+==== ======== ============== ==============================
+Code Name     Data qubit     Neighbour plaquette
+==== ======== ============== ==============================
+0    NW       ``(i-1, j-1)`` ``(i-1, j-1)``
+1    NE       ``(i-1, j)``   ``(i-1, j+1)``
+2    SW       ``(i, j-1)``   ``(i+1, j-1)``
+3    SE       ``(i, j)``     ``(i+1, j+1)``
+4    PREV     none           same stabilizer, previous round
+5    NEXT     none           same stabilizer, next round
+==== ======== ============== ==============================
+
+A spatial direction whose data qubit does not exist has no edge. If the
+qubit exists and the neighbour plaquette is a stabilizer of the decoded
+type, the edge joins the two stabilizers. Otherwise the edge is a boundary
+edge to the virtual boundary. Every data qubit is exactly one spatial edge
+per round, and ``2D`` of them are boundary edges. The opposite of NW is SE,
+of NE is SW, and of PREV is NEXT. The geometry is given by the functions of
+``rtl/cq_geometry.vh``.
+
+The logical observable is the set of data qubits in row 0 for Z checks and
+in column 0 for X checks. These are the boundary qubits on one side, so
+every chain between the two boundaries crosses the set an odd number of
+times.
+
+2.3 Detectors and noise
+-----------------------
+
+A detector is a (round, stabilizer) pair. Its value is the XOR of the
+stabilizer's outcome in that round and in the previous round of the same
+experiment, with an all-zero round before round 0. The phenomenological
+noise used by the tests flips each data qubit with probability ``p`` before
+every round, and flips each measured outcome with probability ``q`` in every
+round except the final round, which is a perfect data-qubit readout.
+
+3 Windows
+=========
+
+3.1 Segments and experiments
+----------------------------
+
+An experiment is the run of rounds from the first round after reset, or
+after the round that ended the previous experiment, up to and including its
+final round R_f. The final round is the round whose beat carries
+``s_syn_tuser`` or ``s_syn_tlast``. Segment ``n`` of an experiment holds its
+rounds ``n*D`` to ``n*D + D - 1``, clipped to R_f. A segment is complete when
+its last round has arrived.
+
+3.2 Window spans
+----------------
+
+A_k exists if segment ``2k`` has at least one round. It spans segments
+``2k-1``, ``2k`` and ``2k+1`` as far as they exist, so it has ``2D`` rounds
+for A_0 and up to ``3D`` otherwise. B_k exists if segment ``2k+1`` has at
+least one round and spans that segment alone. Rounds of a window are
+numbered from 0 (round in window). For A_k the core occupies rounds
+``core_first`` to ``core_last``, where ``core_first`` is ``D`` if segment
+``2k-1`` exists and 0 otherwise. For B_k, ``core_first = 0`` and
+``core_last`` is the window's last round.
+
+3.3 Time boundaries
+-------------------
+
+A_k is open below if ``k > 0`` and open above unless its last round is R_f.
+B_k is closed at both ends. An open time boundary adds one time-boundary
+edge from every node of the window's first round (PREV) or last round
+(NEXT) to the virtual boundary. A closed end has no such edges. Round 0 of an
+experiment and R_f are therefore always closed.
+
+3.4 Graph
+---------
+
+The window graph has one node per (round in window, stabilizer). It holds
+every spatial edge of every round, every temporal edge between consecutive
+rounds of the window, and the time-boundary edges of its open ends. Spatial
+and boundary edges have weight ``Ws``, temporal and time-boundary edges
+weight ``Wt``, both from 1 to 4. An edge of weight ``w`` is fully grown at a
+support of ``2w`` half-steps.
+
+The defects of an A window are its detectors with value 1. The defects of
+B_k are the detectors of seam ``k`` XOR the artificial vector written by A_k
+into the seam's first round XOR the artificial vector written by A_(k+1)
+into the seam's last round. A one-round seam applies both vectors to its one
+round. An absent or unwritten vector is zero.
+
+3.5 Ownership and stitching
+---------------------------
+
+A_k commits the edges owned by core ``k``: spatial edges in rounds
+``core_first`` to ``core_last``, and temporal edges with at least one end in
+the core. Time-boundary edges are never committed. A committed temporal
+edge between round ``core_first - 1`` and ``core_first`` toggles bit ``s``
+of the below vector, which belongs to the last round of seam ``k-1``. A
+committed temporal edge between ``core_last`` and ``core_last + 1`` toggles
+bit ``s`` of the above vector, which belongs to the first round of seam
+``k``. B_k commits every edge of its graph.
+
+The frame delta of a segment is the XOR over its committing window's
+committed spatial edges of their data qubits, 289 bits at ``D = 17``. The
+logical flip is the parity of the frame delta over the observable.
+
+4 Cluster growth
+================
+
+4.1 Load
+--------
+
+Defects are loaded in ascending (round in window, stabilizer) order and get
+defect indices 0, 1, 2, and so on. A window with more than ``MAX_DEFECTS``
+defects is overflowed and is not grown. Each defect starts as a cluster of
+one node with odd parity, no boundary contact and size one.
+
+4.2 Growth rounds
+-----------------
+
+Growth runs in growth rounds with the following meaning. At the start of a
+growth round, a cluster is odd if its parity is odd and it has not touched
+the boundary. Every edge that is not fully grown gains one half-step for
+each of its node ends that belongs to an odd cluster, saturating at its
+full support. When all of the round's growth is done, every edge that
+became fully grown in this round is fused, in any order:
+
+* A boundary or time-boundary edge sets its cluster's boundary flag and
+  lowers the cluster's lowest boundary edge.
+* An edge to a node outside every cluster adds that node to the cluster.
+* An edge between two clusters unites them. The union keeps the larger
+  cluster's root, ties going to the lower defect index. Size is the sum,
+  parity the XOR, boundary the OR and the lowest boundary edge the minimum.
+
+Growth stops at the start of a round in which no cluster is odd. A boundary
+edge is named by its node and direction and ordered by the concatenation
+(round in window, stabilizer, direction), lowest first. Size counts defects
+only, because it decides the union and nothing else.
+
+The fused edge set and the final partition do not depend on the order of
+processing inside a growth round, so the model and the RTL agree on them
+whatever order each uses. The RTL keeps a fusion list of one entry per
+frontier node and round (node and mask of newly full directions), sized to
+the node count, so it cannot overflow.
+
+5 Peeling
+=========
+
+5.1 Spanning forest
+-------------------
+
+Defects are visited in defect-index order, and a defect whose node is
+already visited is skipped. For an unvisited defect the cluster root is
+found. If the cluster has touched the boundary, the tree starts at the node
+of the cluster's lowest boundary edge and that edge is the root's parent
+edge. Otherwise the tree starts at the defect's node with no parent edge.
+The tree is then built breadth first: nodes leave a first-in first-out
+queue in the order they entered it, and for each one the directions are
+tried in code order 0 to 5. A direction is followed if its edge is fully
+grown, is not a boundary or time-boundary edge, and leads to a node not yet
+visited. The new node is visited, its parent edge is that edge and it joins
+the queue.
+
+5.2 Peel walk
+-------------
+
+Every loaded defect starts marked. The nodes of all trees are walked in the
+reverse of the order in which they were visited, across the whole window.
+A marked node emits its parent edge, clears its mark and, if the other end
+of that edge is a node, toggles that node's mark. A root with no parent edge
+that is still marked when it is reached is an internal error, which makes
+the window invalid. Each emitted edge goes through the ownership filter of
+section 3.5.
+
+6 Slots, readiness and flow control
+===================================
+
+6.1 Slots
+---------
+
+Every segment gets a sequence number that counts from 0 after reset, modulo
+``2^16``, and keeps counting across experiments. It occupies slot
+``seq mod RING_SLOTS`` in the defect store, the dispatcher's slot table and
+the reorder buffer. Ingest admits a segment when its first round is to be
+written and its slot is free, and holds ``s_syn_tready`` low otherwise.
+Each slot records the segment's experiment index, whether it is the first
+and the last segment of its experiment, its round count, its weights, its
+bank overflow and protocol flags, and its window states. The two artificial
+vectors of a seam slot and their written bits are cleared at admission.
+
+A segment commits when its status beat is accepted on ``m_frame``. A core
+slot is released when the core commits. A seam slot is released when the
+seam has committed and either the next core has committed or the seam is
+the last segment of its experiment.
+
+6.2 Readiness and dispatch
+--------------------------
+
+A_k is ready when segment ``2k+1`` is complete, or when R_f lies in segment
+``2k`` or ``2k+1``. B_k is ready when A_k is done and either A_(k+1) is
+done or R_f lies in seam ``k``. An A window is done when its artificial
+vectors are in the dispatcher's store. Ready windows are dispatched in the
+order of their committed segment's sequence number, to the lowest-numbered
+idle engine, one load at a time. A window waits when it is ready and not
+yet dispatched.
+
+6.3 Invalid segments
+--------------------
+
+The invalid reasons are one bit each, listed below. A window with any reason
+set is invalid, commits an all-zero frame delta with a zero flip, and emits
+no artificial vector.
+
+=== ============ ==============================================================
+Bit Name         Set when
+=== ============ ==============================================================
+0   overflow     the window holds more than ``MAX_DEFECTS`` defects
+1   bank         a segment the window reads had more than ``MAX_DEFECTS`` defects
+2   protocol     the window is the experiment's last A window and the closing beat had ``tuser`` and ``tlast`` unequal
+3   internal     a peel root was left marked
+4   neighbour    a B window not decoded because A_k or A_(k+1) is invalid
+=== ============ ==============================================================
+
+Bank and protocol are known before the window is loaded, so such a window
+is dispatched with its reasons and is not decoded. A B window whose A_k or
+A_(k+1) of the same experiment is invalid gets the neighbour reason alone
+and is not decoded. Every neighbour reference is taken from the first and
+last flags, so no rule reaches across an experiment boundary.
+
+6.4 Enable and weights
+----------------------
+
+The weights are latched at the first round of each experiment and used by
+every window of that experiment. Clearing the enable bit stops ingest at
+the next beat boundary. Every window whose rounds have arrived is still
+decoded and committed.
+
+7 Unit interfaces
+=================
+
+7.1 Conventions
+---------------
+
+Every unit runs on ``clk`` with synchronous active-low ``rst_n``. A node is
+carried as ``{round_in_window, stabilizer}`` (``NODE_W`` bits, round in the
+upper bits), and its flat table address is ``round * NUM_STABS + stabilizer``
+formed by shift and add. Per-engine buses are flattened with engine ``e`` at
+``[e*W +: W]``. A ``*_valid``/``*_ready`` pair transfers when both are high.
+RAM read ports return data in the cycle after the request. Widths and codes
+are in ``rtl/cq_defs.vh``.
+
+7.2 Ingest to store and dispatcher
+----------------------------------
+
+Ingest issues ``seg_open`` (with ``store_open`` on the same cycle) before the
+first store write of a segment, and ``seg_close`` after its last store write.
+Store writes carry the round in segment and the stabilizer, one per cycle,
+in ascending (round, stabilizer) order.
+
+.. code-block:: verilog
+
+   module cq_syn_ingest #(D, MAX_DEFECTS, RING_SLOTS) (
+     input                       clk, rst_n,
+     input                       s_syn_tvalid,
+     output                      s_syn_tready,
+     input  [NUM_STABS-1:0]      s_syn_tdata,
+     input                       s_syn_tuser, s_syn_tlast,
+     input                       enable,
+     input  [WEIGHT_W-1:0]       weight_s, weight_t,
+     input  [RING_SLOTS-1:0]     slot_free,
+     output                      store_open_valid,
+     output [SLOT_W-1:0]         store_open_slot,
+     output                      store_wr_valid,
+     output [SLOT_W-1:0]         store_wr_slot,
+     output [SROUND_W-1:0]       store_wr_round,
+     output [STAB_W-1:0]         store_wr_stab,
+     output                      seg_open_valid,
+     output [SEQ_W-1:0]          seg_open_seq,
+     output                      seg_open_first,
+     output [SEGIDX_W-1:0]       seg_open_index,
+     output [WEIGHT_W-1:0]       seg_open_ws, seg_open_wt,
+     output                      seg_close_valid,
+     output [SEQ_W-1:0]          seg_close_seq,
+     output [SROUND_W-1:0]       seg_close_rounds,   // 1 .. D
+     output                      seg_close_last,     // experiment ends here
+     output                      seg_close_protocol);
+
+   module cq_defect_store #(D, MAX_DEFECTS, RING_SLOTS) (
+     input                          clk, rst_n,
+     input                          open_valid,
+     input  [SLOT_W-1:0]            open_slot,        // clears count and overflow
+     input                          wr_valid,
+     input  [SLOT_W-1:0]            wr_slot,
+     input  [SROUND_W-1:0]          wr_round,
+     input  [STAB_W-1:0]            wr_stab,
+     input                          rd_valid,
+     input  [SLOT_W-1:0]            rd_slot,
+     input  [DEFECT_W-1:0]          rd_addr,
+     output                         rd_data_valid,    // cycle after rd_valid
+     output [SROUND_W-1:0]          rd_round,
+     output [STAB_W-1:0]            rd_stab,
+     output [RING_SLOTS*DCOUNT_W-1:0] bank_count,     // entries held, at most MAX_DEFECTS
+     output [RING_SLOTS-1:0]        bank_overflow);   // a write found the bank full
+
+7.3 Dispatcher to engines
+-------------------------
+
+The descriptor and defect fields are shared by all engines, with one valid
+per engine. A descriptor is taken by an idle engine (``desc_ready`` high
+means idle). The defect stream of the window then follows: one beat per
+defect in ascending (round, stabilizer) order with ``def_end`` low, then one
+beat with ``def_end`` high and no defect. A window with reasons set sends
+the end beat alone. An engine returns its result to the reorder buffer and,
+for an A window, both artificial vectors to the dispatcher, then becomes
+idle. The dispatcher writes the below vector to the seam before the core
+and the above vector to the seam after it, only where that seam belongs to
+the same experiment.
+
+.. code-block:: verilog
+
+   module cq_dispatcher #(D, NUM_ENGINES, MAX_DEFECTS, RING_SLOTS) (
+     input                          clk, rst_n,
+     // segment events (7.2)
+     input seg_open_valid, seg_open_seq, seg_open_first, seg_open_index, seg_open_ws, seg_open_wt,
+     input seg_close_valid, seg_close_seq, seg_close_rounds, seg_close_last, seg_close_protocol,
+     output [RING_SLOTS-1:0]        slot_free,
+     // defect store read port and counts (7.2)
+     output store_rd_valid, store_rd_slot, store_rd_addr,
+     input  store_rd_data_valid, store_rd_round, store_rd_stab,
+     input  bank_count, bank_overflow,
+     // descriptor
+     output [NUM_ENGINES-1:0]       desc_valid,
+     input  [NUM_ENGINES-1:0]       desc_ready,
+     output                         desc_type,        // WIN_A or WIN_B
+     output [SEQ_W-1:0]             desc_seq,         // committed segment
+     output [SEGIDX_W-1:0]          desc_index,
+     output [WROUND_W-1:0]          desc_rounds,      // 1 .. 3D
+     output                         desc_open_below, desc_open_above,
+     output [WROUND_W-1:0]          desc_core_first, desc_core_last,
+     output [WEIGHT_W-1:0]          desc_ws, desc_wt,
+     output                         desc_last,        // committed segment ends its experiment
+     output [REASON_W-1:0]          desc_reason,      // nonzero: not decoded
+     // defect stream
+     output [NUM_ENGINES-1:0]       def_valid,
+     input  [NUM_ENGINES-1:0]       def_ready,
+     output [WROUND_W-1:0]          def_round,
+     output [STAB_W-1:0]            def_stab,
+     output                         def_end,
+     // artificial vectors from A windows
+     input  [NUM_ENGINES-1:0]       art_valid,
+     output [NUM_ENGINES-1:0]       art_ready,
+     input  [NUM_ENGINES*SEQ_W-1:0] art_seq,
+     input  [NUM_ENGINES-1:0]       art_invalid,
+     input  [NUM_ENGINES*NUM_STABS-1:0] art_below, art_above,
+     // commit from the frame output
+     input                          commit_valid,
+     input  [SEQ_W-1:0]             commit_seq,
+     // status
+     output [3:0]                   windows_waiting,
+     output [SLOT_W:0]              ring_occupancy);
+
+7.4 Engine slice
+----------------
+
+``cq_cluster_engine`` holds the node, cluster, link, edge-support and
+fusion tables and contains one ``cq_peeler``. After reset it initializes
+its tags and keeps ``desc_ready`` low until that pass ends. Events are
+one-cycle pulses for the register counters.
+
+.. code-block:: verilog
+
+   module cq_cluster_engine #(D, CHECK_TYPE, MAX_DEFECTS, RING_SLOTS) (
+     input  clk, rst_n,
+     input  desc_valid, output desc_ready, /* desc_* fields as 7.3 */
+     input  def_valid,  output def_ready,  /* def_round, def_stab, def_end */
+     output                  res_valid,
+     input                   res_ready,
+     output [SEQ_W-1:0]      res_seq,
+     output [SEGIDX_W-1:0]   res_index,
+     output                  res_type,
+     output                  res_last,
+     output [NUM_QUBITS-1:0] res_frame,
+     output                  res_flip,
+     output [REASON_W-1:0]   res_reason,
+     output                  art_valid,            // A windows only
+     input                   art_ready,
+     output [SEQ_W-1:0]      art_seq,
+     output                  art_invalid,
+     output [NUM_STABS-1:0]  art_below, art_above,
+     output                  busy,
+     output                  overflow_event, internal_event);
+
+The peeler runs after growth. While it runs, the engine gives it read
+ports into the cluster table and the edge support, and the link table for
+its search order. ``edge_rd_full`` bit ``d`` is high when the edge of
+direction ``d`` of the node exists in the window graph (spatial, boundary
+or time-boundary) and is fully grown. ``cl_rd_bedge`` is the lowest
+boundary edge as ``{node, direction}``.
+
+.. code-block:: verilog
+
+   module cq_peeler #(D, CHECK_TYPE, MAX_DEFECTS, RING_SLOTS) (
+     input                      clk, rst_n,
+     input                      start,
+     input                      win_type,
+     input  [WROUND_W-1:0]      rounds,
+     input                      open_below, open_above,
+     input  [WROUND_W-1:0]      core_first, core_last,
+     input  [DCOUNT_W-1:0]      num_defects,
+     output                     busy,          // also high during its tag initialization
+     output                     done,          // pulse; results hold until next start
+     output [NUM_QUBITS-1:0]    frame,
+     output                     flip,
+     output [NUM_STABS-1:0]     art_below, art_above,
+     output                     internal_error,
+     output                     cl_rd_en,
+     output [DEFECT_W-1:0]      cl_rd_addr,
+     input  [NODE_W-1:0]        cl_rd_node,    // node of the defect
+     input  [DEFECT_W-1:0]      cl_rd_parent,  // parent == self at a root
+     input                      cl_rd_boundary,
+     input  [NODE_W+DIR_W-1:0]  cl_rd_bedge,
+     output                     edge_rd_en,
+     output [NODE_W-1:0]        edge_rd_node,
+     input  [NUM_DIRS-1:0]      edge_rd_full,
+     output                     link_wr_en,
+     output [NODE_ADDR_W-1:0]   link_wr_addr,
+     output [NODE_W-1:0]        link_wr_data,
+     output                     link_rd_en,
+     output [NODE_ADDR_W-1:0]   link_rd_addr,
+     input  [NODE_W-1:0]        link_rd_data);
+
+7.5 Reorder, frame output and registers
+---------------------------------------
+
+The reorder buffer takes engine results by slot, one per cycle, lowest
+engine first, and presents the head slot (the next sequence number to
+commit) to the frame output. The frame output sends the head as
+``FRAME_BEATS`` data beats and one status beat, and pulses ``commit``
+when the status beat is accepted. The reorder buffer then frees the slot,
+and the dispatcher applies the release rules of 6.1.
+
+.. code-block:: verilog
+
+   module cq_commit_reorder #(D, NUM_ENGINES, RING_SLOTS) (
+     input  clk, rst_n,
+     input  [NUM_ENGINES-1:0] res_valid, output [NUM_ENGINES-1:0] res_ready,
+     /* res_* fields of 7.4, flattened per engine */
+     output head_valid, output [SEQ_W-1:0] head_seq, output [SEGIDX_W-1:0] head_index,
+     output head_type, head_last, output [NUM_QUBITS-1:0] head_frame,
+     output head_flip, output [REASON_W-1:0] head_reason,
+     input  head_commit);
+
+   module cq_frame_out #(D) (
+     input  clk, rst_n,
+     /* head_* inputs as above */
+     output head_commit,                       // status beat accepted
+     output m_frame_tvalid, input m_frame_tready,
+     output [31:0] m_frame_tdata, output m_frame_tlast);
+
+   module cq_apb_regs #(D, CHECK_TYPE, NUM_ENGINES, MAX_DEFECTS, RING_SLOTS) (
+     input  clk, rst_n,
+     /* s_apb_* port of the Interface Specification */
+     output enable, output [WEIGHT_W-1:0] weight_s, weight_t,
+     input  busy, input [NUM_ENGINES-1:0] engines_busy,
+     input  [SLOT_W:0] ring_occupancy, input [3:0] windows_waiting,
+     input  [NUM_ENGINES-1:0] ev_overflow, ev_internal,
+     input  ev_bank, ev_protocol, ev_commit, ev_commit_invalid, ev_stall,
+     output irq);
+
+7.6 RAM wrappers
+----------------
+
+RAMs are instantiated only through ``cq_ram_1rw`` (one port) and
+``cq_ram_1r1w`` (one read and one write port), with parameters ``WIDTH``
+and ``DEPTH``. Read data appears in the cycle after the read and is held
+until the next read. A 1R1W read of the address written in the same cycle
+returns the old data. Contents are not reset.
+
+.. code-block:: verilog
+
+   module cq_ram_1rw  #(WIDTH, DEPTH) (input clk, input en, input we,
+     input [$clog2(DEPTH)-1:0] addr, input [WIDTH-1:0] wdata, output [WIDTH-1:0] rdata);
+   module cq_ram_1r1w #(WIDTH, DEPTH) (input clk, input re,
+     input [$clog2(DEPTH)-1:0] raddr, output [WIDTH-1:0] rdata,
+     input we, input [$clog2(DEPTH)-1:0] waddr, input [WIDTH-1:0] wdata);
+
+8 Generation tags
+=================
+
+An engine table entry carries an 8-bit tag. Tag 0 means expired and never
+names a window. Windows take tags 1 to 255 in turn. An entry whose tag is
+not the current one reads as its initial value. After reset the engine and
+the peeler write tag 0 into every entry and stay busy until that pass ends.
+Before each load, while nothing else uses the tables, a scrubber rewrites
+with tag 0 every entry of a fixed slice of each tagged table whose tag is
+not the current one. There are at most 254 slices, so every entry is
+rewritten before the tag counter comes back to its tag.
+
+9 Cycle budget
+==============
+
+A segment lasts ``D * 400`` cycles at one round per microsecond. The binding
+chain at ``p = q = 1%`` is A_k, then B_(k-1), then both status beats, which
+must finish within 30,000 cycles of A_k becoming ready. The reference model
+counts per window the loaded defects, frontier visits, newly full edges,
+growth rounds and cluster nodes, and the engine's cycles per window are
+held against it.
