@@ -1,0 +1,29 @@
+// ============================================================================
+// cq_ram_1r1w.v : one-read one-write RAM, behavioural view
+// ============================================================================
+
+module cq_ram_1r1w #(
+    parameter integer WIDTH = 32,
+    parameter integer DEPTH = 256
+) (
+    input                      clk,
+    input                      re,
+    input  [$clog2(DEPTH)-1:0] raddr,
+    output [        WIDTH-1:0] rdata,
+    input                      we,
+    input  [$clog2(DEPTH)-1:0] waddr,
+    input  [        WIDTH-1:0] wdata
+);
+
+  reg [WIDTH-1:0] mem     [0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_q;
+
+  // read before write on a shared address
+  always @(posedge clk) begin
+    if (we) mem[waddr] <= wdata;
+    if (re) rdata_q <= mem[raddr];
+  end
+
+  assign rdata = rdata_q;
+
+endmodule

@@ -1,0 +1,30 @@
+// ============================================================================
+// cq_ram_1rw.v : single-port RAM, behavioural view
+// ============================================================================
+
+module cq_ram_1rw #(
+    parameter integer WIDTH = 32,
+    parameter integer DEPTH = 256
+) (
+    input                      clk,
+    input                      en,
+    input                      we,
+    input  [$clog2(DEPTH)-1:0] addr,
+    input  [        WIDTH-1:0] wdata,
+    output [        WIDTH-1:0] rdata
+);
+
+  reg [WIDTH-1:0] mem     [0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_q;
+
+  // A write cycle leaves the read data unchanged.
+  always @(posedge clk) begin
+    if (en) begin
+      if (we) mem[addr] <= wdata;
+      else rdata_q <= mem[addr];
+    end
+  end
+
+  assign rdata = rdata_q;
+
+endmodule
