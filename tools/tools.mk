@@ -1,0 +1,57 @@
+# ============================================================================
+# tools.mk : team tool commands and their options
+# ============================================================================
+# Only this folder names the team tools. The rest of the build reaches
+# them through these variables.
+
+TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+# ----------------------------------------------------------------------------
+# Commands
+# ----------------------------------------------------------------------------
+SYNTH        ?= gatesyn
+SIM          ?= poppy
+PNR          ?= laypnr
+EQUIV        ?= eqcheck
+
+# ----------------------------------------------------------------------------
+# Simulator
+# ----------------------------------------------------------------------------
+# The Verilator-compatible build takes Verilator's own options and C++
+# harnesses. Its build folder holds files of the simulator's own, so it
+# stays under build/.
+SIM_VERILATE ?= $(SIM) verilate
+SIM_RUN      ?= $(SIM) sim
+
+# ----------------------------------------------------------------------------
+# Synthesis lint (make elab)
+# ----------------------------------------------------------------------------
+# Refuses latches, combinational loops, undriven and multiply driven nets.
+SYNTH_LINT   ?= $(SYNTH) lint --rules chip --no-latches --clock clk --reset rst_n
+
+# Macro models are read as trusted files and kept as black boxes.
+SYNTH_LINT_MODEL    ?= --ours
+SYNTH_LINT_BLACKBOX ?= --blackbox
+
+# ----------------------------------------------------------------------------
+# Synthesis (make synth)
+# ----------------------------------------------------------------------------
+SYNTH_SCRIPT  ?= $(TOOLS_DIR)/synth.tcl
+SYNTH_THREADS ?= 8
+SYNTH_REPORT  ?= $(TOOLS_DIR)/synth_report.py
+SYNTH_VERSION ?= $(SYNTH) --version
+
+# The run record makes the exit code tell a refused input from a design
+# fault.
+SYNTH_RUN     ?= $(SYNTH) --run-record
+
+# ----------------------------------------------------------------------------
+# Router and equivalence checker
+# ----------------------------------------------------------------------------
+PNR_EXE      ?= $(shell command -v $(PNR) 2>/dev/null)
+EQUIV_RUN    ?= $(EQUIV) --config
+
+# ----------------------------------------------------------------------------
+# Tool presence
+# ----------------------------------------------------------------------------
+TEAM_TOOLS   := $(SYNTH) $(SIM) $(PNR) $(EQUIV)
