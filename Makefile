@@ -63,13 +63,14 @@ define require_macros
 	$(call require_files,$(ASAP7_MACRO_LIBS))
 endef
 
-.PHONY: ci tools-check lint lint-verilator lint-slang test elab synth clean help \
+.PHONY: ci tools-check lint lint-verilator lint-slang test perf elab synth clean help \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7
 
 help:
 	@echo "make lint   Verilator and slang lint of every shipped build"
-	@echo "make test   testbenches (dv/Makefile)"
+	@echo "make test   testbenches (dv/Makefile) and the measured targets"
+	@echo "make perf   throughput, latency, burst and low-weight targets at D=17"
 	@echo "make elab   synthesis lint: latches, loops, undriven and multiple drivers"
 	@echo "make synth  synthesis at D=17 with four engines, ASAP7 slow corner"
 	@echo "make ci     lint, test and elab"
@@ -144,8 +145,19 @@ $(MACRO_STUBS): syn/liberty_stubs.py $(ASAP7_RAM_FILES)
 # Tests
 # ============================================================================
 test:
-	$(call require_files,dv/Makefile)
-	$(MAKE) -C dv test
+	$(call require_files,dv/Makefile dv/perf/Makefile)
+	@status=0; \
+	$(MAKE) -C dv test || status=1; \
+	$(MAKE) -C dv/perf perf || status=1; \
+	exit $$status
+
+perf:
+	$(call require_files,dv/perf/Makefile)
+	$(MAKE) -C dv/perf perf
+
+perf-%:
+	$(call require_files,dv/perf/Makefile)
+	$(MAKE) -C dv/perf perf-$*
 
 # ============================================================================
 # Synthesis lint

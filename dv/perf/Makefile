@@ -1,0 +1,101 @@
+# ============================================================================
+# Makefile : measured throughput, latency, burst and low-weight targets
+# ============================================================================
+PERF_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+DV_DIR   := $(abspath $(PERF_DIR)/..)
+ROOT     := $(abspath $(DV_DIR)/..)
+BUILD    ?= $(ROOT)/build/perf
+
+include $(ROOT)/tools/tools.mk
+
+# ----------------------------------------------------------------------------
+# Tools and options
+# ----------------------------------------------------------------------------
+VERILATOR ?= verilator
+JOBS      ?= $(shell nproc)
+MAKEFLAGS += --jobs=$(JOBS) --no-print-directory
+
+# The same options as the testbench build, so -march=native is never given.
+CXX_OPT   := -O2
+VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
+             --build-jobs 4 -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)"
+RUN_FLAGS := +verilator+rand+reset+2
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+RTL_LIST     := $(ROOT)/rtl/cq_decoder.f
+RTL_FILES     = $(addprefix $(ROOT)/,$(filter rtl/%.v,$(shell cat $(RTL_LIST) 2>/dev/null)))
+CHECKERS      = $(sort $(wildcard $(DV_DIR)/checkers/*.sv))
+MODEL_SRCS    = $(filter-out %/cq_model_test.cpp,$(wildcard $(DV_DIR)/model/*.cpp))
+MODEL_HDRS    = $(wildcard $(DV_DIR)/model/*.h)
+PERF_SRCS    := $(DV_DIR)/tb/bench.cpp $(PERF_DIR)/targets.cpp
+PERF_HDRS    := $(DV_DIR)/tb/bench.h $(DV_DIR)/tb/bits.h $(ROOT)/include/cq_regs.h
+CXX_INCLUDES := -I$(DV_DIR)/model -I$(DV_DIR)/tb -I$(ROOT)/include
+
+# Product build: D = 17, Z checks, four engines, eight ring slots
+PARAMS       := -GD=17 -GCHECK_TYPE=0 -GMAX_DEFECTS=1024 -GNUM_ENGINES=4 -GRING_SLOTS=8
+DEFINES      := -DCQ_D=17 -DCQ_CHECK_TYPE=0 -DCQ_MAX_DEFECTS=1024 -DCQ_NUM_ENGINES=4 -DCQ_RING_SLOTS=8
+CFG_FLAGS    := $(PARAMS) -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) $(DEFINES)"
+
+PERF_BIN     := $(BUILD)/top_d17z/Vcq_decoder
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+$(PERF_BIN): $(RTL_LIST) $(RTL_FILES) $(CHECKERS) $(PERF_SRCS) $(PERF_HDRS) $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(BUILD)/top_d17z
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --top-module cq_decoder --Mdir $(BUILD)/top_d17z \
+	  $(CFG_FLAGS) -f $(RTL_LIST) $(CHECKERS) $(PERF_SRCS) $(MODEL_SRCS) \
+	  > $(BUILD)/top_d17z.build.log 2>&1 || (tail -40 $(BUILD)/top_d17z.build.log; exit 1)
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# A run writes its log and never stops make, and the summary decides.
+MEASUREMENTS := throughput latency burst low_weight
+SEED_ARG      = $(if $(SEED),+seed=$(SEED))
+EXTRA        ?=
+
+define perf_rule
+$(BUILD)/logs/$(1).log: $(PERF_BIN) FORCE
+	@mkdir -p $(BUILD)/logs
+	@echo "run $(1)"
+	@cd $(BUILD)/logs && timeout 1800 $(PERF_BIN) $(RUN_FLAGS) +test=$(1) $$(SEED_ARG) $$(EXTRA) \
+	  > $$@ 2>&1; echo "exit $$$$?" >> $$@
+	@grep -E '^  figure |^(PASS|FAIL) ' $$@ | sed 's/^ */  $(1): /' || true
+
+.PHONY: perf-$(subst _,-,$(1))
+perf-$(subst _,-,$(1)): $(BUILD)/logs/$(1).log
+	@$(DV_DIR)/summary.sh $$<
+endef
+
+$(foreach m,$(MEASUREMENTS),$(eval $(call perf_rule,$(m))))
+
+FORCE:
+
+# ----------------------------------------------------------------------------
+# Entry points
+# ----------------------------------------------------------------------------
+.PHONY: perf build clean perf-sim
+
+perf: $(foreach m,$(MEASUREMENTS),$(BUILD)/logs/$(m).log)
+	@$(DV_DIR)/summary.sh $^
+
+build: $(PERF_BIN)
+
+# The same program on the simulator, through its Verilator-compatible front end
+SIM_MEASUREMENT ?= throughput
+SIM_DIR         := $(BUILD)/sim_d17z
+
+perf-sim:
+	@mkdir -p $(SIM_DIR)
+	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) --top-module cq_decoder --Mdir $(SIM_DIR) \
+	  $(CFG_FLAGS) -f $(RTL_LIST) $(CHECKERS) $(PERF_SRCS) $(MODEL_SRCS) \
+	  > $(SIM_DIR)/build.log 2>&1 || (tail -40 $(SIM_DIR)/build.log; exit 1)
+	cd $(SIM_DIR) && $(SIM_DIR)/Vcq_decoder $(RUN_FLAGS) +test=$(SIM_MEASUREMENT) $(SEED_ARG) $(EXTRA) \
+	  > $(SIM_DIR)/run.log 2>&1; echo "exit $$?" >> $(SIM_DIR)/run.log
+	@$(DV_DIR)/summary.sh $(SIM_DIR)/run.log
+
+clean:
+	rm -rf $(BUILD)
