@@ -119,7 +119,10 @@ Offset Name          Type  Reset        Fields
 
 ``irq`` is high while any ERRORS bit is set together with its IRQ_ENABLE
 bit. Counters are 32 bits and wrap. An error event in the same cycle as a
-write of one to its ERRORS bit leaves the bit set.
+write of one to its ERRORS bit leaves the bit set. A write to CNT_CLEAR
+clears PEAK_WAITING too, and a counter event in the same cycle as that write
+is not counted. STATUS shows the busy bits of the first four engines, and
+PARAMS reports the ring slot count in four bits.
 
 The weights are latched at the first round of each experiment, so a weight
 write during an experiment takes effect at the next one. Clearing the enable

@@ -50,6 +50,10 @@ Bulk, ``1..D-1``       ``i + j`` even                        ``i + j`` odd
 Boundary, weight two   ``j = 0`` or ``j = D``, ``i + j`` even ``i = 0`` or ``i = D``, ``i + j`` odd
 ====================== ===================================== =====================================
 
+A boundary plaquette lies strictly between two corners (``1 <= i <= D-1`` on
+the left and right sides, ``1 <= j <= D-1`` on the top and bottom), so the
+four corners of the lattice are never plaquettes.
+
 Stabilizers of the decoded type are numbered ``0`` to ``(D*D-1)/2 - 1`` in
 row-major order of ``(i, j)``. At ``D = 3`` the Z checks are
 {0,1,3,4}, {2,5}, {3,6}, {4,5,7,8} and the X checks are {0,1}, {1,2,4,5},
@@ -367,7 +371,7 @@ The descriptor and defect fields are shared by all engines, with one valid
 per engine. A descriptor is taken by an idle engine (``desc_ready`` high
 means idle). The defect stream of the window then follows: one beat per
 defect in ascending (round, stabilizer) order with ``def_end`` low, then one
-beat with ``def_end`` high and no defect. A window with reasons set sends
+beat with ``def_end`` high and no defect, whose round and stabilizer fields carry no meaning. A window with reasons set sends
 the end beat alone. An engine returns its result to the reorder buffer and,
 for an A window, both artificial vectors to the dispatcher, then becomes
 idle. The dispatcher writes the below vector to the seam before the core
@@ -499,7 +503,7 @@ and the dispatcher applies the release rules of 6.1.
 
 .. code-block:: verilog
 
-   module cq_commit_reorder #(D, NUM_ENGINES, RING_SLOTS) (
+   module cq_commit_reorder #(D, NUM_ENGINES, MAX_DEFECTS, RING_SLOTS) (
      input  clk, rst_n,
      input  [NUM_ENGINES-1:0] res_valid, output [NUM_ENGINES-1:0] res_ready,
      /* res_* fields of 7.4, flattened per engine */
@@ -508,10 +512,11 @@ and the dispatcher applies the release rules of 6.1.
      output head_flip, output [REASON_W-1:0] head_reason,
      input  head_commit);
 
-   module cq_frame_out #(D) (
+   module cq_frame_out #(D, MAX_DEFECTS, RING_SLOTS) (
      input  clk, rst_n,
-     /* head_* inputs as above */
+     /* head_* inputs as above, head_seq included */
      output head_commit,                       // status beat accepted
+     output commit_valid, output [SEQ_W-1:0] commit_seq, output commit_invalid,
      output m_frame_tvalid, input m_frame_tready,
      output [31:0] m_frame_tdata, output m_frame_tlast);
 
@@ -560,6 +565,28 @@ rewritten before the tag counter comes back to its tag.
 A segment lasts ``D * 400`` cycles at one round per microsecond. The binding
 chain at ``p = q = 1%`` is A_k, then B_(k-1), then both status beats, which
 must finish within 30,000 cycles of A_k becoming ready. The reference model
-counts per window the loaded defects, frontier visits, newly full edges,
-growth rounds and cluster nodes, and the engine's cycles per window are
-held against it.
+counts per window the loaded defects, growth rounds, frontier visits, newly
+full edges and cluster nodes. The next table gives the mean and the maximum
+of these counts at ``D = 17`` over 500 A and 400 B windows per row
+(``make -C dv/model model-budget``). The A figures include the shorter first
+and last windows of each experiment.
+
+============ ============ ============= =============== ============= =============
+p = q, Ws,Wt Defects A/B  Growth rounds Frontier visits Newly full    Cluster nodes
+============ ============ ============= =============== ============= =============
+0.5%, 2,2    179/264 A    4.3/8 A       390/572 A       177/357 A     239/374 A
+             68/100 B     4.0/8 B       146/292 B       63/257 B      87/198 B
+1%, 2,2      349/475 A    5.4/12 A      801/1134 A      434/833 A     522/818 A
+             132/170 B    4.7/12 B      299/536 B       155/411 B     190/344 B
+1%, 4,4      349/475 A    10.9/24 A     1601/2268 A     434/833 A     522/818 A
+1%, 1,4      349/475 A    8.8/14 A      2147/3900 A     2113/3434 A   1574/2393 A
+2%, 2,2      667/892 A    8.0/20 A      1819/3218 A     1343/2801 A   1295/2186 A
+             252/310 B    6.6/20 B      683/1788 B      486/1543 B    474/941 B
+============ ============ ============= =============== ============= =============
+
+The engine scans one frontier node per cycle, spends two to six cycles per
+fused edge plus the parent walk, and peels in about three cycles per
+cluster node. A full A window at ``p = q = 1%`` takes about 7,600 cycles
+from descriptor to result. The largest A_k plus B_(k-1) chain measured over
+a 40-segment run at 1% is given in the README with the make target that
+measured it.
