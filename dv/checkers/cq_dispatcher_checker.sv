@@ -155,6 +155,13 @@ module cq_dispatcher_checker #(
     end
   end
 
+  // $past and $rose look back one cycle, which must not reach into reset
+  logic past_ok;
+
+  always_ff @(posedge clk) begin
+    past_ok <= rst_n;
+  end
+
   // --------------------------------------------------------------------------
   // Load tracking
   // --------------------------------------------------------------------------
@@ -253,7 +260,7 @@ module cq_dispatcher_checker #(
       ));
 
       desc_to_idle :
-      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      assert property (@(posedge clk) disable iff (!rst_n || !past_ok) $rose(
           desc_valid[engine]
       ) |-> $past(
           desc_ready[engine]
@@ -276,7 +283,7 @@ module cq_dispatcher_checker #(
   // Store port and loader FIFO
   // --------------------------------------------------------------------------
   store_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) store_rd_data_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_ok) store_rd_data_valid == $past(
       store_rd_valid
   ));
 
@@ -304,7 +311,7 @@ module cq_dispatcher_checker #(
                    commit_valid |-> !slot_free[commit_slot] && shadow_seq[commit_slot] == commit_seq);
 
   occupancy_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_occupancy == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_ok) ring_occupancy == $past(
       $countones(~slot_free)
   ));
 
@@ -317,14 +324,14 @@ module cq_dispatcher_checker #(
       localparam integer NEXT = (slot + 1) % RING_SLOTS;
 
       release_after_commit :
-      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      assert property (@(posedge clk) disable iff (!rst_n || !past_ok) $rose(
           slot_free[slot]
       ) |-> shadow_committed[slot] &&
           (!shadow_seam[slot] || shadow_last[slot] ||
            (shadow_committed[NEXT] && shadow_seq[NEXT] == shadow_seq[slot] + 1'b1)));
 
       ready_allocated :
-      assert property (@(posedge clk) disable iff (!rst_n) ready_q[slot] |-> $past(
+      assert property (@(posedge clk) disable iff (!rst_n || !past_ok) ready_q[slot] |-> $past(
           !slot_free[slot]
       ));
 
