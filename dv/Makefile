@@ -1,0 +1,173 @@
+# ============================================================================
+# Makefile : top-level and engine-slice testbenches
+# ============================================================================
+DV_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+ROOT    := $(abspath $(DV_DIR)/..)
+BUILD   ?= $(ROOT)/build/dv
+
+include $(ROOT)/tools/tools.mk
+
+# ----------------------------------------------------------------------------
+# Tools and options
+# ----------------------------------------------------------------------------
+VERILATOR ?= verilator
+JOBS      ?= $(shell nproc)
+MAKEFLAGS += --jobs=$(JOBS) --no-print-directory
+
+# The harness compiles at -O2 for any host, so -march=native is never given.
+CXX_OPT   := -O2
+VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
+             --build-jobs 4 -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)"
+RUN_FLAGS := +verilator+rand+reset+2 +cases=$(DV_DIR)/tests/cases
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+RTL_LIST     := $(ROOT)/rtl/cq_decoder.f
+RTL_FILES     = $(addprefix $(ROOT)/,$(filter rtl/%.v,$(shell cat $(RTL_LIST) 2>/dev/null)))
+
+# Bound checkers from the designers, all of them unless listed here with a reason
+CHECKERS_EXCLUDED :=
+CHECKERS      = $(filter-out $(addprefix $(DV_DIR)/checkers/,$(CHECKERS_EXCLUDED)), \
+                  $(sort $(wildcard $(DV_DIR)/checkers/*.sv)))
+
+MODEL_SRCS    = $(filter-out %/cq_model_test.cpp,$(wildcard $(DV_DIR)/model/*.cpp))
+MODEL_HDRS    = $(wildcard $(DV_DIR)/model/*.h)
+TB_SRCS      := $(DV_DIR)/tb/bench.cpp $(DV_DIR)/tb/tests.cpp
+TB_HDRS      := $(DV_DIR)/tb/bench.h $(DV_DIR)/tb/bits.h $(ROOT)/include/cq_regs.h
+ENGINE_SRCS  := $(DV_DIR)/engine/tb_engine.cpp
+ENGINE_HDRS  := $(DV_DIR)/tb/bits.h
+
+CXX_INCLUDES := -I$(DV_DIR)/model -I$(DV_DIR)/tb -I$(ROOT)/include
+
+# ----------------------------------------------------------------------------
+# Build configurations
+# ----------------------------------------------------------------------------
+# A name holds D and the check type (d17z, d5x), and optionally -m32 for a
+# defect limit of 32, -e1 for one engine and -r16 for sixteen ring slots.
+TOP_CONFIGS    := d5z d5x d17z d5z-m32 d5z-e1 d5z-r16
+ENGINE_CONFIGS := d5z d17z d5z-m32
+cfg_d   = $(if $(findstring d17,$(1)),17,5)
+cfg_ct  = $(if $(findstring x,$(1)),1,0)
+cfg_m   = $(if $(findstring -m32,$(1)),32,1024)
+cfg_e   = $(if $(findstring -e1,$(1)),1,4)
+cfg_r   = $(if $(findstring -r16,$(1)),16,8)
+
+# Parameter and define flags of one configuration
+define cfg_flags
+-GD=$(call cfg_d,$(1)) -GCHECK_TYPE=$(call cfg_ct,$(1)) -GMAX_DEFECTS=$(call cfg_m,$(1)) \
+  $(if $(filter engine,$(2)),,-GNUM_ENGINES=$(call cfg_e,$(1)) -GRING_SLOTS=$(call cfg_r,$(1))) \
+  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_D=$(call cfg_d,$(1)) -DCQ_CHECK_TYPE=$(call cfg_ct,$(1)) \
+  -DCQ_MAX_DEFECTS=$(call cfg_m,$(1)) -DCQ_NUM_ENGINES=$(call cfg_e,$(1)) -DCQ_RING_SLOTS=$(call cfg_r,$(1))"
+endef
+
+TOP_BIN    = $(BUILD)/top_$(1)/Vcq_decoder
+ENGINE_BIN = $(BUILD)/engine_$(1)/Vcq_cluster_engine
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+define top_build
+$(call TOP_BIN,$(1)): $(RTL_LIST) $$(RTL_FILES) $$(CHECKERS) $(TB_SRCS) $(TB_HDRS) $$(MODEL_SRCS) $$(MODEL_HDRS)
+	@mkdir -p $(BUILD)/top_$(1)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --top-module cq_decoder --Mdir $(BUILD)/top_$(1) \
+	  $(call cfg_flags,$(1)) -f $(RTL_LIST) $$(CHECKERS) $(TB_SRCS) $$(MODEL_SRCS) \
+	  > $(BUILD)/top_$(1).build.log 2>&1 || (tail -40 $(BUILD)/top_$(1).build.log; exit 1)
+endef
+
+define engine_build
+$(call ENGINE_BIN,$(1)): $(RTL_LIST) $$(RTL_FILES) $$(CHECKERS) $(ENGINE_SRCS) $(ENGINE_HDRS) $$(MODEL_SRCS) $$(MODEL_HDRS)
+	@mkdir -p $(BUILD)/engine_$(1)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --top-module cq_cluster_engine --Mdir $(BUILD)/engine_$(1) \
+	  $(call cfg_flags,$(1),engine) -f $(RTL_LIST) $$(CHECKERS) $(ENGINE_SRCS) $$(MODEL_SRCS) \
+	  > $(BUILD)/engine_$(1).build.log 2>&1 || (tail -40 $(BUILD)/engine_$(1).build.log; exit 1)
+endef
+
+$(foreach c,$(TOP_CONFIGS),$(eval $(call top_build,$(c))))
+$(foreach c,$(ENGINE_CONFIGS),$(eval $(call engine_build,$(c))))
+
+.PHONY: build build-top build-engine
+build-top: $(foreach c,$(TOP_CONFIGS),$(call TOP_BIN,$(c)))
+build-engine: $(foreach c,$(ENGINE_CONFIGS),$(call ENGINE_BIN,$(c)))
+build: build-top build-engine
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# Each run writes its log and never stops make, so every test runs and the
+# summary decides. A run is named KIND_CONFIG_TEST, with .sN for seed N.
+TOP_TESTS := random_paced random_b2b budget core_edge_chain corner_cluster final_round_positions final_seams \
+             final_seams_after_reset short_after_long output_stall out_of_order lengths \
+             reset_mid_traffic reset_apb_first_cycle reset_storm protocol enable_toggle weight_write overflow mixed cases
+
+RUNS := top_d5z_smoke top_d5x_smoke top_d5z_all top_d5x_all \
+        top_d5z-m32_all top_d5z-e1_all top_d5z-r16_all top_d5z_seq_wrap \
+        $(addprefix top_d17z_,$(TOP_TESTS)) \
+        top_d17z_random_b2b.s2 top_d17z_random_b2b.s3 top_d17z_random_paced.s2 \
+        top_d17z_mixed.s2 top_d17z_mixed.s3 top_d17z_mixed.s4 \
+        engine_d5z_all engine_d5z-m32_all engine_d17z_all engine_d17z_tags.s2
+
+run_base = $(firstword $(subst ., ,$(1)))
+run_seed = $(patsubst s%,%,$(word 2,$(subst ., ,$(1))))
+run_cfg  = $(word 2,$(subst _, ,$(call run_base,$(1))))
+run_kind = $(word 1,$(subst _, ,$(1)))
+run_test = $(patsubst $(call run_kind,$(1))_$(call run_cfg,$(1))_%,%,$(call run_base,$(1)))
+run_bin  = $(if $(filter top,$(call run_kind,$(1))),$(call TOP_BIN,$(call run_cfg,$(1))),$(call ENGINE_BIN,$(call run_cfg,$(1))))
+run_args = $(if $(call run_seed,$(1)),+seed=$(call run_seed,$(1)),$(SEED_ARG))
+
+SEED_ARG = $(if $(SEED),+seed=$(SEED))
+EXTRA   ?=
+
+define run_rule
+$(BUILD)/logs/$(1).log: $(call run_bin,$(1)) FORCE
+	@mkdir -p $(BUILD)/logs
+	@echo "run $(1)"
+	@cd $(BUILD)/logs && timeout 900 $(call run_bin,$(1)) $(RUN_FLAGS) +test=$(call run_test,$(1)) \
+	  $(call run_args,$(1)) $(EXTRA) > $$@ 2>&1; echo "exit $$$$?" >> $$@
+	@grep -E '^(PASS|FAIL) ' $$@ | sed 's/^/  $(1): /' || true
+
+.PHONY: run-$(1)
+run-$(1): $(BUILD)/logs/$(1).log
+	@$(DV_DIR)/summary.sh $$<
+endef
+
+$(foreach r,$(RUNS),$(eval $(call run_rule,$(r))))
+
+FORCE:
+
+# ----------------------------------------------------------------------------
+# Entry points
+# ----------------------------------------------------------------------------
+.PHONY: test test-top test-engine test-sim clean
+
+test: $(foreach r,$(RUNS),$(BUILD)/logs/$(r).log)
+	@$(DV_DIR)/summary.sh $^
+
+test-top: $(foreach r,$(filter top_%,$(RUNS)),$(BUILD)/logs/$(r).log)
+	@$(DV_DIR)/summary.sh $^
+
+test-engine: $(foreach r,$(filter engine_%,$(RUNS)),$(BUILD)/logs/$(r).log)
+	@$(DV_DIR)/summary.sh $^
+
+# Per-test shortcuts: make test-NAME runs one top-level test at D = 17
+$(foreach t,$(TOP_TESTS),$(eval test-$(t): run-top_d17z_$(t)))
+test-smoke: run-top_d5z_smoke run-top_d5x_smoke
+
+# ----------------------------------------------------------------------------
+# The simulator, through its Verilator-compatible front end
+# ----------------------------------------------------------------------------
+SIM_TEST ?= smoke
+SIM_CFG  ?= d5z
+SIM_DIR  := $(BUILD)/sim_$(SIM_CFG)
+
+test-sim:
+	@mkdir -p $(SIM_DIR)
+	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) --top-module cq_decoder --Mdir $(SIM_DIR) \
+	  $(call cfg_flags,$(SIM_CFG),top) -f $(RTL_LIST) $(CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
+	  > $(SIM_DIR)/build.log 2>&1 || (tail -40 $(SIM_DIR)/build.log; exit 1)
+	cd $(SIM_DIR) && $(SIM_DIR)/Vcq_decoder $(RUN_FLAGS) +test=$(SIM_TEST) $(SEED_ARG) $(EXTRA) > $(SIM_DIR)/run.log 2>&1; \
+	  echo "exit $$?" >> $(SIM_DIR)/run.log
+	@$(DV_DIR)/summary.sh $(SIM_DIR)/run.log
+
+clean:
+	rm -rf $(BUILD)

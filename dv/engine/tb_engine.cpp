@@ -1,0 +1,757 @@
+// ============================================================================
+// tb_engine.cpp : cluster engine slice against the window model
+// ============================================================================
+#include <algorithm>
+#include <chrono>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vcq_cluster_engine.h"
+#include "bits.h"
+#include "cq_model.h"
+#include "verilated.h"
+
+#ifndef CQ_D
+#define CQ_D 17
+#endif
+#ifndef CQ_CHECK_TYPE
+#define CQ_CHECK_TYPE 0
+#endif
+#ifndef CQ_MAX_DEFECTS
+#define CQ_MAX_DEFECTS 1024
+#endif
+
+namespace {
+
+// ============================================================================
+// Jobs
+// ============================================================================
+struct Job {
+  std::string kind;
+  cq::WindowDesc desc;
+  std::vector<cq::Defect> defects;
+  cq::WindowResult expect;
+  uint16_t seq = 0, index = 0;
+  bool last = false;
+};
+
+struct Options {
+  std::string test = "all";
+  uint64_t seed = 1;
+  bool seed_given = false;
+  int windows = 0;
+  int verbose = 0;
+  long watchdog = 4000000;
+  std::vector<std::string> args;
+};
+
+struct KindStats {
+  int windows = 0;
+  double cycles = 0, defects = 0, growth = 0, visits = 0, newly_full = 0, nodes = 0;
+  long max_cycles = 0;
+};
+
+// ============================================================================
+// Engine harness
+// ============================================================================
+class EngineBench {
+ public:
+  EngineBench(const Options& options, uint64_t seed)
+      : options_(options), geometry_(CQ_D, CQ_CHECK_TYPE), decoder_(geometry_, CQ_MAX_DEFECTS),
+        rng_(seed * 0x2545f4914f6cdd1dull + 5), context_(new VerilatedContext) {
+    std::vector<const char*> argv;
+    argv.push_back("tb_engine");
+    for (const std::string& arg : options_.args) argv.push_back(arg.c_str());
+    context_->commandArgs(static_cast<int>(argv.size()), argv.data());
+    context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+    context_->errorLimit(1000000);
+    dut_.reset(new Vcq_cluster_engine(context_.get(), "engine"));
+    dut_->clk = 0;
+    dut_->rst_n = 0;
+    dut_->desc_valid = 0;
+    dut_->def_valid = 0;
+    dut_->res_ready = 0;
+    dut_->art_ready = 0;
+    dut_->eval();
+  }
+  ~EngineBench() { dut_->final(); }
+
+  const cq::Geometry& geometry() const { return geometry_; }
+  const cq::Decoder& decoder() const { return decoder_; }
+  cq::Rng& rng() { return rng_; }
+  bool failed() const { return failures_ > 0; }
+
+  void add(const std::string& kind, const cq::WindowDesc& desc, const std::vector<cq::Defect>& defects) {
+    Job job;
+    job.kind = kind;
+    job.desc = desc;
+    job.defects = defects;
+    job.expect = decoder_.decode_window(desc, defects);
+    job.seq = static_cast<uint16_t>(rng_.next());
+    job.index = static_cast<uint16_t>(rng_.next());
+    job.last = rng_.chance(0.5);
+    jobs_.push_back(job);
+  }
+
+  void add_logged(const cq::WindowLog& window, const std::string& kind) {
+    Job job;
+    job.kind = kind;
+    job.desc = window.desc;
+    job.defects = window.defects;
+    job.expect = decoder_.decode_window(window.desc, window.defects);
+    job.seq = static_cast<uint16_t>(window.seq);
+    job.index = static_cast<uint16_t>(window.is_b ? 2 * window.k + 1 : 2 * window.k);
+    job.last = rng_.chance(0.5);
+    if (!same_result(job.expect, window.result)) fail("model: decode_window differs from the stream log (" + kind + ")");
+    jobs_.push_back(job);
+  }
+
+  void reset(int cycles) {
+    for (int c = 0; c < cycles; ++c) {
+      dut_->rst_n = 0;
+      dut_->desc_valid = rng_.chance(0.5);
+      dut_->def_valid = rng_.chance(0.5);
+      tick();
+    }
+    dut_->rst_n = 1;
+  }
+
+  bool run(double ready_probability);
+  void report(const std::string& name) const;
+  void fail(const std::string& message) {
+    ++failures_;
+    if (messages_ < 12) {
+      std::printf("  error at cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), message.c_str());
+      ++messages_;
+    }
+  }
+
+ private:
+  static bool same_result(const cq::WindowResult& a, const cq::WindowResult& b) {
+    return a.frame == b.frame && a.flip == b.flip && a.reason == b.reason && a.art_below == b.art_below &&
+           a.art_above == b.art_above;
+  }
+
+  void tick() {
+    dut_->clk = 0;
+    dut_->eval();
+    context_->timeInc(1);
+    dut_->clk = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    ++cycle_;
+  }
+
+  void drive_descriptor(const Job& job) {
+    dut_->desc_type = job.desc.is_b ? 1 : 0;
+    dut_->desc_seq = job.seq;
+    dut_->desc_index = job.index;
+    dut_->desc_rounds = job.desc.rounds;
+    dut_->desc_open_below = job.desc.open_below;
+    dut_->desc_open_above = job.desc.open_above;
+    dut_->desc_core_first = job.desc.core_first;
+    dut_->desc_core_last = job.desc.core_last;
+    dut_->desc_ws = job.desc.ws;
+    dut_->desc_wt = job.desc.wt;
+    dut_->desc_last = job.last;
+    dut_->desc_reason = job.desc.reason_in;
+  }
+
+  std::string describe(const Job& job, size_t n) const {
+    std::ostringstream text;
+    text << "window " << n << " (" << job.kind << ", " << (job.desc.is_b ? "B" : "A") << ", rounds " << job.desc.rounds
+         << ", core " << job.desc.core_first << ".." << job.desc.core_last << ", open " << job.desc.open_below
+         << job.desc.open_above << ", weights " << job.desc.ws << "/" << job.desc.wt << ", reason_in "
+         << int(job.desc.reason_in) << ", " << job.defects.size() << " defects)";
+    return text.str();
+  }
+
+  void check_result(size_t n);
+  void check_art(size_t n);
+
+  Options options_;
+  cq::Geometry geometry_;
+  cq::Decoder decoder_;
+  cq::Rng rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vcq_cluster_engine> dut_;
+  uint64_t cycle_ = 0;
+  int failures_ = 0, messages_ = 0;
+  std::vector<Job> jobs_;
+  std::vector<uint64_t> start_, finish_;
+  std::map<std::string, KindStats> stats_;
+};
+
+void EngineBench::check_result(size_t n) {
+  const Job& job = jobs_[n];
+  std::vector<uint8_t> frame = get_bits(dut_->res_frame, geometry_.num_qubits);
+  std::ostringstream text;
+  if (dut_->res_seq != job.seq) text << " res_seq " << dut_->res_seq << " expected " << job.seq << ";";
+  if (dut_->res_index != job.index) text << " res_index " << dut_->res_index << " expected " << job.index << ";";
+  if (dut_->res_type != (job.desc.is_b ? 1 : 0)) text << " res_type " << int(dut_->res_type) << ";";
+  if (dut_->res_last != job.last) text << " res_last " << int(dut_->res_last) << ";";
+  if (dut_->res_reason != job.expect.reason) {
+    text << " res_reason " << int(dut_->res_reason) << " expected " << int(job.expect.reason) << ";";
+  }
+  if (dut_->res_flip != job.expect.flip) text << " res_flip " << int(dut_->res_flip) << " expected " << job.expect.flip << ";";
+  if (frame != job.expect.frame) {
+    int differ = 0;
+    for (size_t q = 0; q < frame.size(); ++q) differ += frame[q] != job.expect.frame[q];
+    text << " res_frame differs in " << differ << " of " << count_ones(job.expect.frame) << " expected bits;";
+  }
+  if (!text.str().empty()) fail(describe(job, n) + ":" + text.str());
+}
+
+void EngineBench::check_art(size_t n) {
+  const Job& job = jobs_[n];
+  std::ostringstream text;
+  if (job.desc.is_b) {
+    fail(describe(job, n) + ": art_valid for a B window");
+    return;
+  }
+  if (dut_->art_seq != job.seq) text << " art_seq " << dut_->art_seq << " expected " << job.seq << ";";
+  bool invalid = job.expect.reason != 0;
+  if (dut_->art_invalid != invalid) text << " art_invalid " << int(dut_->art_invalid) << ";";
+  if (!invalid) {
+    std::vector<uint8_t> below = get_bits(dut_->art_below, geometry_.num_stabs);
+    std::vector<uint8_t> above = get_bits(dut_->art_above, geometry_.num_stabs);
+    if (below != job.expect.art_below) {
+      text << " art_below has " << count_ones(below) << " bits, expected " << count_ones(job.expect.art_below) << ";";
+    }
+    if (above != job.expect.art_above) {
+      text << " art_above has " << count_ones(above) << " bits, expected " << count_ones(job.expect.art_above) << ";";
+    }
+  }
+  if (!text.str().empty()) fail(describe(job, n) + ":" + text.str());
+}
+
+bool EngineBench::run(double ready_probability) {
+  size_t next_desc = 0, next_result = 0, next_art = 0;
+  size_t defect_pos = 0;
+  bool desc_presented = false, streaming = false, def_presented = false;
+  size_t streaming_job = 0;
+  std::vector<size_t> art_jobs;  // A windows in order
+  for (size_t n = 0; n < jobs_.size(); ++n) {
+    if (!jobs_[n].desc.is_b) art_jobs.push_back(n);
+  }
+  start_.assign(jobs_.size(), 0);
+  finish_.assign(jobs_.size(), 0);
+  uint64_t idle = 0;
+  int res_stall = 0;
+
+  while (next_result < jobs_.size() || next_art < art_jobs.size()) {
+    // Descriptor
+    if (!desc_presented && !streaming && next_desc < jobs_.size()) desc_presented = true;
+    dut_->desc_valid = desc_presented;
+    if (desc_presented) drive_descriptor(jobs_[next_desc]);
+
+    // Defect stream
+    if (streaming && !def_presented && !rng_.chance(0.15)) def_presented = true;
+    dut_->def_valid = def_presented;
+    if (def_presented) {
+      const Job& job = jobs_[streaming_job];
+      bool end = defect_pos >= job.defects.size() || job.desc.reason_in != 0;
+      dut_->def_end = end;
+      dut_->def_round = end ? rng_.below(job.desc.rounds) : job.defects[defect_pos].round;
+      dut_->def_stab = end ? rng_.below(geometry_.num_stabs) : job.defects[defect_pos].stab;
+    }
+
+    // Result sinks, with occasional long stalls
+    if (res_stall > 0) {
+      --res_stall;
+    } else if (rng_.chance(0.002)) {
+      res_stall = 1 + rng_.below(400);
+    }
+    dut_->res_ready = res_stall == 0 && rng_.chance(ready_probability);
+    dut_->art_ready = rng_.chance(ready_probability);
+
+    dut_->clk = 0;
+    dut_->eval();
+    context_->timeInc(1);
+
+    bool progress = false;
+    if (dut_->desc_valid && dut_->desc_ready) {
+      start_[next_desc] = cycle_;
+      streaming = true;
+      streaming_job = next_desc;
+      defect_pos = 0;
+      desc_presented = false;
+      ++next_desc;
+      progress = true;
+    }
+    if (def_presented && dut_->def_ready) {
+      const Job& job = jobs_[streaming_job];
+      bool end = defect_pos >= job.defects.size() || job.desc.reason_in != 0;
+      def_presented = false;
+      if (end) {
+        streaming = false;
+      } else {
+        ++defect_pos;
+      }
+      progress = true;
+    }
+    if (dut_->res_valid && finish_.size() > next_result && finish_[next_result] == 0 && next_result < jobs_.size()) {
+      finish_[next_result] = cycle_;
+    }
+    if (dut_->res_valid && dut_->res_ready) {
+      if (next_result >= jobs_.size() || next_result >= next_desc) {
+        fail("result without a window");
+        return false;
+      }
+      check_result(next_result);
+      if (finish_[next_result] == 0) finish_[next_result] = cycle_;
+      ++next_result;
+      progress = true;
+    }
+    if (dut_->art_valid && dut_->art_ready) {
+      if (next_art >= art_jobs.size() || art_jobs[next_art] >= next_desc) {
+        fail("artificial vectors without an A window");
+        return false;
+      }
+      check_art(art_jobs[next_art]);
+      ++next_art;
+      progress = true;
+    }
+
+    dut_->clk = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    ++cycle_;
+    if (context_->errorCount() > 0) {
+      size_t n = std::min(next_result, jobs_.size() - 1);
+      fail("bound checker assertion failed (message above) while on " + describe(jobs_[n], n));
+      return false;
+    }
+
+    idle = progress ? 0 : idle + 1;
+    if (idle > static_cast<uint64_t>(options_.watchdog)) {
+      size_t n = std::min(next_result, jobs_.size() - 1);
+      fail("watchdog: no handshake for " + std::to_string(options_.watchdog) + " cycles, waiting on " +
+           describe(jobs_[n], n) + ", desc_ready " + std::to_string(dut_->desc_ready));
+      return false;
+    }
+    if (failures_ > 40) return false;
+  }
+
+  // Cycles from descriptor to result, with the model's operation counts
+  for (size_t n = 0; n < jobs_.size(); ++n) {
+    const Job& job = jobs_[n];
+    KindStats& stats = stats_[job.kind];
+    long cycles = static_cast<long>(finish_[n] - start_[n]);
+    ++stats.windows;
+    stats.cycles += cycles;
+    stats.max_cycles = std::max(stats.max_cycles, cycles);
+    stats.defects += job.expect.counts.defects;
+    stats.growth += job.expect.counts.growth_rounds;
+    stats.visits += job.expect.counts.frontier_visits;
+    stats.newly_full += job.expect.counts.newly_full;
+    stats.nodes += job.expect.counts.cluster_nodes;
+  }
+  return !failed();
+}
+
+void EngineBench::report(const std::string& name) const {
+  std::printf("  %-16s %7s %9s %9s %8s %8s %9s %9s %9s\n", name.c_str(), "windows", "cycles", "max", "defects",
+              "growth", "visits", "full", "nodes");
+  for (const auto& entry : stats_) {
+    const KindStats& s = entry.second;
+    double n = s.windows > 0 ? s.windows : 1;
+    std::printf("  %-16s %7d %9.0f %9ld %8.1f %8.1f %9.1f %9.1f %9.1f\n", entry.first.c_str(), s.windows,
+                s.cycles / n, s.max_cycles, s.defects / n, s.growth / n, s.visits / n, s.newly_full / n, s.nodes / n);
+  }
+}
+
+// ============================================================================
+// Window makers
+// ============================================================================
+// Descriptor of an A window: k > 0 has a seam below, seam_after rounds above
+cq::WindowDesc a_window(int d, bool first, int core_rounds, int seam_after, bool closed_top, int ws, int wt) {
+  cq::WindowDesc desc;
+  desc.is_b = false;
+  int below = first ? 0 : d;
+  desc.rounds = below + core_rounds + seam_after;
+  desc.open_below = !first;
+  desc.open_above = !closed_top;
+  desc.core_first = below;
+  desc.core_last = below + core_rounds - 1;
+  desc.ws = ws;
+  desc.wt = wt;
+  return desc;
+}
+
+cq::WindowDesc b_window(int rounds, int ws, int wt) {
+  cq::WindowDesc desc;
+  desc.is_b = true;
+  desc.rounds = rounds;
+  desc.core_first = 0;
+  desc.core_last = rounds - 1;
+  desc.ws = ws;
+  desc.wt = wt;
+  return desc;
+}
+
+// A window of any legal shape
+cq::WindowDesc random_desc(cq::Rng& rng, int d) {
+  int ws = 1 + rng.below(4), wt = 1 + rng.below(4);
+  if (rng.chance(0.5)) ws = wt = 2;
+  switch (rng.below(5)) {
+    case 0:  // A_k with both ends open
+      return a_window(d, false, d, d, false, ws, wt);
+    case 1:  // A_0
+      return rng.chance(0.5) ? a_window(d, true, d, d, false, ws, wt)
+                             : a_window(d, true, d, 1 + rng.below(d), true, ws, wt);
+    case 2: {  // final A_k, closed above
+      int core = 1 + rng.below(d);
+      int seam = core == d ? rng.below(d + 1) : 0;
+      return a_window(d, rng.chance(0.2), core, seam, true, ws, wt);
+    }
+    case 3:  // A_k with a full seam above that ends the experiment
+      return a_window(d, false, d, d, true, ws, wt);
+    default:
+      return b_window(1 + rng.below(d), ws, wt);
+  }
+}
+
+std::vector<cq::Defect> random_defects(cq::Rng& rng, const cq::Geometry& geometry, int rounds, double density) {
+  std::vector<cq::Defect> defects;
+  for (int r = 0; r < rounds; ++r) {
+    for (int s = 0; s < geometry.num_stabs; ++s) {
+      if (rng.chance(density)) defects.push_back({r, s});
+    }
+  }
+  return defects;
+}
+
+void sort_unique(std::vector<cq::Defect>& defects) {
+  std::sort(defects.begin(), defects.end(), [](const cq::Defect& a, const cq::Defect& b) {
+    return a.round != b.round ? a.round < b.round : a.stab < b.stab;
+  });
+  // Pairs cancel, as detectors would
+  std::vector<cq::Defect> kept;
+  for (size_t i = 0; i < defects.size();) {
+    size_t j = i;
+    while (j < defects.size() && defects[j].round == defects[i].round && defects[j].stab == defects[i].stab) ++j;
+    if ((j - i) % 2 == 1) kept.push_back(defects[i]);
+    i = j;
+  }
+  defects.swap(kept);
+}
+
+// ============================================================================
+// Tests
+// ============================================================================
+uint64_t seed_of(const Options& options, uint64_t fallback) { return options.seed_given ? options.seed : fallback; }
+
+bool finish_test(EngineBench& bench, const std::string& name, double ready) {
+  bench.reset(4);
+  bool pass = bench.run(ready);
+  bench.report(name);
+  return pass;
+}
+
+// Windows cut by the model from noisy streams
+bool test_stream(const Options& options) {
+  uint64_t seed = seed_of(options, 3);
+  EngineBench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  const double rates[] = {0.005, 0.01, 0.02};
+  const int lengths[] = {5 * d + 3, 3 * d + 1, 2 * d, 4 * d + d / 2, d + 1, 6 * d};
+  int e = 0;
+  for (double p : rates) {
+    std::vector<cq::SynBeat> beats;
+    std::vector<std::pair<int, int>> weights;
+    for (int length : lengths) {
+      cq::NoisyExperiment experiment = cq::make_noisy_experiment(geometry, length, p, p, seed * 1000 + e);
+      beats.insert(beats.end(), experiment.beats.begin(), experiment.beats.end());
+      weights.emplace_back(e % 3 == 0 ? 2 : 1 + e % 4, e % 3 == 0 ? 2 : 1 + (e / 2) % 4);
+      ++e;
+    }
+    std::vector<cq::WindowLog> log;
+    cq::decode_stream(geometry, beats, weights, CQ_MAX_DEFECTS, &log);
+    for (const cq::WindowLog& window : log) {
+      std::string kind;
+      if (window.desc.is_b) {
+        kind = window.desc.rounds == 1 ? "B one round" : "B";
+      } else if (!window.desc.open_below) {
+        kind = "A_0";
+      } else if (!window.desc.open_above) {
+        kind = "A final";
+      } else {
+        kind = "A open";
+      }
+      char rate_text[16];
+      std::snprintf(rate_text, sizeof(rate_text), " %.1f%%", p * 100);
+      bench.add_logged(window, kind + rate_text);
+    }
+  }
+  return finish_test(bench, "stream", 0.8);
+}
+
+// Random windows of every shape at 0.5 % to 2 % defect density
+bool test_random(const Options& options) {
+  uint64_t seed = seed_of(options, 5);
+  EngineBench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  cq::Rng& rng = bench.rng();
+  int windows = options.windows > 0 ? options.windows : (d > 9 ? 60 : 200);
+  for (int n = 0; n < windows; ++n) {
+    cq::WindowDesc desc = random_desc(rng, d);
+    double density = 0.005 + 0.015 * rng.uniform();
+    std::vector<cq::Defect> defects = random_defects(rng, geometry, desc.rounds, density);
+    bench.add(desc.is_b ? "random B" : "random A", desc, defects);
+  }
+  return finish_test(bench, "random", 0.7);
+}
+
+// B windows with artificial defects, one-round seams included
+bool test_seams(const Options& options) {
+  uint64_t seed = seed_of(options, 7);
+  EngineBench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  cq::Rng& rng = bench.rng();
+  for (int n = 0; n < 40; ++n) {
+    int rounds = n % 4 == 0 ? 1 : 1 + rng.below(d);
+    cq::WindowDesc desc = b_window(rounds, 1 + rng.below(4), 1 + rng.below(4));
+    std::vector<cq::Defect> defects = random_defects(rng, geometry, rounds, 0.01);
+    // Artificial defects on the first and last round
+    for (int s = 0; s < geometry.num_stabs; ++s) {
+      if (rng.chance(0.04)) defects.push_back({0, s});
+      if (rng.chance(0.04)) defects.push_back({rounds - 1, s});
+    }
+    sort_unique(defects);
+    bench.add(rounds == 1 ? "B one round" : "B artificial", desc, defects);
+  }
+  return finish_test(bench, "seams", 0.8);
+}
+
+// Stars and long chains (DR-11)
+bool test_shapes(const Options& options) {
+  uint64_t seed = seed_of(options, 11);
+  EngineBench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  cq::Rng& rng = bench.rng();
+  int stabs = geometry.num_stabs;
+
+  // Stars: a centre and its neighbours in space and time
+  for (int n = 0; n < 12; ++n) {
+    cq::WindowDesc desc = n % 3 == 2 ? b_window(d, 2, 2) : a_window(d, n % 3 == 0, d, d, n % 2 == 1, 1 + n % 4, 2);
+    int round = 1 + rng.below(desc.rounds - 2);
+    int centre = rng.below(stabs);
+    std::vector<cq::Defect> defects;
+    if (n % 2 == 0) defects.push_back({round, centre});
+    for (int dir = 0; dir < 4; ++dir) {
+      int neighbour = geometry.nbr(centre, dir);
+      if (neighbour >= 0) {
+        defects.push_back({round, neighbour});
+        int second = geometry.nbr(neighbour, dir);
+        if (second >= 0 && n % 4 == 1) defects.push_back({round, second});
+      }
+    }
+    defects.push_back({round - 1, centre});
+    defects.push_back({round + 1, centre});
+    if (n % 4 == 3) {
+      if (round >= 2) defects.push_back({round - 2, centre});
+      if (round + 2 < desc.rounds) defects.push_back({round + 2, centre});
+    }
+    sort_unique(defects);
+    bench.add("star", desc, defects);
+  }
+
+  // Spatial chains: every stabilizer along a diagonal, and every other one
+  for (int n = 0; n < 8; ++n) {
+    cq::WindowDesc desc = a_window(d, false, d, d, n % 2 == 1, 2, 1 + n % 4);
+    int round = rng.below(desc.rounds);
+    int s = rng.below(stabs);
+    int dir = rng.below(4);
+    std::vector<cq::Defect> defects;
+    int step = 0;
+    while (s >= 0) {
+      if (n < 4 || step % 2 == 0) defects.push_back({round, s});
+      s = geometry.nbr(s, dir);
+      ++step;
+    }
+    sort_unique(defects);
+    bench.add("spatial chain", desc, defects);
+  }
+
+  // Time chains through the whole window, and far pairs
+  for (int n = 0; n < 8; ++n) {
+    cq::WindowDesc desc = n % 4 == 3 ? b_window(d, 2, 2) : a_window(d, n % 4 == 0, d, d, n % 2 == 1, 2, 2);
+    int s = rng.below(stabs);
+    std::vector<cq::Defect> defects;
+    if (n < 4) {
+      for (int r = 0; r < desc.rounds; r += 1 + n % 2) defects.push_back({r, s});
+    } else {
+      defects.push_back({0, s});
+      defects.push_back({desc.rounds - 1, stabs - 1 - s});
+    }
+    sort_unique(defects);
+    bench.add(n < 4 ? "time chain" : "far pair", desc, defects);
+  }
+
+  // Single defects on every corner and time edge
+  for (int n = 0; n < 8; ++n) {
+    cq::WindowDesc desc = random_desc(rng, d);
+    std::vector<cq::Defect> defects = {{n % 2 ? desc.rounds - 1 : 0, n < 4 ? 0 : stabs - 1}};
+    bench.add("single", desc, defects);
+  }
+  return finish_test(bench, "shapes", 0.8);
+}
+
+// Overflow and windows sent with reasons
+bool test_limits(const Options& options) {
+  uint64_t seed = seed_of(options, 13);
+  EngineBench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  cq::Rng& rng = bench.rng();
+  int nodes = 3 * d * geometry.num_stabs;
+
+  // Exactly at the limit and one past it, where the window allows
+  for (int extra = 0; extra <= 1; ++extra) {
+    int want = CQ_MAX_DEFECTS + extra;
+    if (want > nodes) continue;
+    cq::WindowDesc desc = a_window(d, false, d, d, false, 2, 2);
+    std::vector<cq::Defect> defects;
+    std::vector<int> pick(nodes);
+    for (int i = 0; i < nodes; ++i) pick[i] = i;
+    for (int i = 0; i < want; ++i) std::swap(pick[i], pick[i + rng.below(nodes - i)]);
+    for (int i = 0; i < want; ++i) defects.push_back({pick[i] / geometry.num_stabs, pick[i] % geometry.num_stabs});
+    sort_unique(defects);
+    bench.add(extra ? "overflow" : "at limit", desc, defects);
+  }
+
+  // Reasons from the dispatcher, with and without defects behind them
+  const uint8_t reasons[] = {cq::R_BANK, cq::R_PROTOCOL, cq::R_NEIGHBOUR, cq::R_BANK | cq::R_PROTOCOL};
+  for (int n = 0; n < 8; ++n) {
+    cq::WindowDesc desc = random_desc(rng, d);
+    desc.reason_in = reasons[n % 4];
+    if (desc.is_b && (desc.reason_in & cq::R_PROTOCOL)) desc.reason_in = cq::R_NEIGHBOUR;
+    bench.add("reason in", desc, random_defects(rng, geometry, desc.rounds, 0.01));
+  }
+  // A clean window after each, to show nothing is left behind
+  for (int n = 0; n < 4; ++n) {
+    cq::WindowDesc desc = random_desc(rng, d);
+    bench.add("after limit", desc, random_defects(rng, geometry, desc.rounds, 0.01));
+  }
+  return finish_test(bench, "limits", 0.8);
+}
+
+// More than 256 windows on one engine, with dense windows ahead of tag reuse (DR-04, DR-05)
+bool test_tags(const Options& options) {
+  uint64_t seed = seed_of(options, 17);
+  EngineBench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  cq::Rng& rng = bench.rng();
+  int total = options.windows > 0 ? options.windows : 600;
+  int stabs = geometry.num_stabs;
+  int nodes = 3 * d * stabs;
+  for (int n = 0; n < total; ++n) {
+    cq::WindowDesc desc;
+    std::vector<cq::Defect> defects;
+    int phase = n % 255;
+    if (phase == 0 || phase == 100) {
+      // Dense window, whose table entries must be gone when its tag comes back
+      desc = a_window(d, false, d, d, false, 2, 2);
+      defects = random_defects(rng, geometry, desc.rounds, std::min(0.08, (CQ_MAX_DEFECTS - 8) / double(nodes)));
+      bench.add("dense", desc, defects);
+    } else if (phase == 1 || phase == 101 || phase == 254) {
+      desc = a_window(d, false, d, d, false, 2, 2);
+      defects = random_defects(rng, geometry, desc.rounds, 0.004);
+      bench.add("after tag wrap", desc, defects);
+    } else {
+      // Small windows whose defects sweep through the node table
+      desc = rng.chance(0.5) ? a_window(d, false, d, d, rng.chance(0.5), 2, 2) : b_window(1 + rng.below(d), 2, 2);
+      int window_nodes = desc.rounds * stabs;
+      int start = static_cast<int>((static_cast<long>(n) * 37 * stabs / 10) % window_nodes);
+      for (int k = 0; k < 3; ++k) {
+        int node = (start + k * (1 + rng.below(3))) % window_nodes;
+        defects.push_back({node / stabs, node % stabs});
+      }
+      sort_unique(defects);
+      bench.add("sweep", desc, defects);
+    }
+  }
+  return finish_test(bench, "tags", 0.9);
+}
+
+struct TestEntry {
+  std::string name;
+  bool (*function)(const Options&);
+};
+
+const std::vector<TestEntry>& tests() {
+  static const std::vector<TestEntry> list = {
+      {"stream", test_stream}, {"random", test_random}, {"seams", test_seams},
+      {"shapes", test_shapes}, {"limits", test_limits}, {"tags", test_tags},
+  };
+  return list;
+}
+
+bool starts_with(const std::string& text, const std::string& prefix) {
+  return text.compare(0, prefix.size(), prefix) == 0;
+}
+
+}  // namespace
+
+// ============================================================================
+// Command line
+// ============================================================================
+int main(int argc, char** argv) {
+  Options options;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    std::string body = starts_with(arg, "+") ? arg.substr(1) : (starts_with(arg, "--") ? arg.substr(2) : arg);
+    if (starts_with(arg, "+verilator+")) {
+      options.args.push_back(arg);
+    } else if (starts_with(body, "test=")) {
+      options.test = body.substr(5);
+    } else if (starts_with(body, "seed=")) {
+      options.seed = std::strtoull(body.c_str() + 5, nullptr, 0);
+      options.seed_given = true;
+    } else if (starts_with(body, "windows=")) {
+      options.windows = std::atoi(body.c_str() + 8);
+    } else if (starts_with(body, "watchdog=")) {
+      options.watchdog = std::atol(body.c_str() + 9);
+    } else if (body == "verbose") {
+      options.verbose = 1;
+    } else if (starts_with(body, "cases=")) {
+      // The top-level case files have no meaning for the engine slice
+    } else if (!starts_with(arg, "+") && !starts_with(arg, "-")) {
+      options.test = arg;
+    } else {
+      std::printf("unknown argument %s\n", arg.c_str());
+      return 2;
+    }
+  }
+
+  std::printf("engine build D=%d CHECK_TYPE=%d MAX_DEFECTS=%d\n", CQ_D, CQ_CHECK_TYPE, CQ_MAX_DEFECTS);
+  int passed = 0, failed = 0;
+  for (const TestEntry& entry : tests()) {
+    bool wanted = options.test == "all" || ("," + options.test + ",").find("," + entry.name + ",") != std::string::npos;
+    if (!wanted) continue;
+    auto begin = std::chrono::steady_clock::now();
+    std::printf("%s: start\n", entry.name.c_str());
+    std::fflush(stdout);
+    bool ok = entry.function(options);
+    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+    std::string seed = options.seed_given ? std::to_string(options.seed) : std::string("default");
+    std::printf("%s engine_%s (seed %s, %.1f s)\n", ok ? "PASS" : "FAIL", entry.name.c_str(), seed.c_str(), seconds);
+    std::fflush(stdout);
+    (ok ? passed : failed)++;
+  }
+  if (passed + failed == 0) std::printf("no test matches %s\n", options.test.c_str()), failed = 1;
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,971 @@
+// ============================================================================
+// tests.cpp : named top-level decoder tests and the command line
+// ============================================================================
+#include <algorithm>
+#include <chrono>
+#include <dirent.h>
+#include <fstream>
+#include <sstream>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "cq_regs.h"
+
+namespace {
+
+// ============================================================================
+// Stimulus helpers
+// ============================================================================
+constexpr int kPaced = 400;  // one round per microsecond at 400 MHz
+
+double rate(double given, double fallback) { return given >= 0.0 ? given : fallback; }
+
+uint64_t seed_of(const Options& options, uint64_t fallback) { return options.seed_given ? options.seed : fallback; }
+
+// Error pattern of one experiment, filled in by the directed tests
+struct Pattern {
+  Pattern(const cq::Geometry& geometry, int rounds)
+      : data(rounds, std::vector<uint8_t>(geometry.num_qubits, 0)),
+        meas(rounds, std::vector<uint8_t>(geometry.num_stabs, 0)) {}
+  void flip_data(int round, int qubit) { data.at(round).at(qubit) ^= 1; }
+  void flip_meas(int round, int stab) {
+    if (round < static_cast<int>(meas.size()) - 1) meas.at(round).at(stab) ^= 1;
+  }
+  void noise(cq::Rng& rng, double p, double q) {
+    for (size_t r = 0; r < data.size(); ++r) {
+      for (auto& bit : data[r]) bit ^= rng.chance(p);
+      if (r + 1 < data.size()) {
+        for (auto& bit : meas[r]) bit ^= rng.chance(q);
+      }
+    }
+  }
+  cq::NoisyExperiment build(const cq::Geometry& geometry) const {
+    return cq::make_experiment_from_errors(geometry, data, meas);
+  }
+  std::vector<std::vector<uint8_t>> data, meas;
+};
+
+// Stabilizers with a spatial boundary edge, and their boundary qubits
+std::vector<std::pair<int, int>> boundary_edges(const cq::Geometry& geometry) {
+  std::vector<std::pair<int, int>> edges;
+  for (int s = 0; s < geometry.num_stabs; ++s) {
+    for (int dir = 0; dir < 4; ++dir) {
+      if (geometry.kind(s, dir) == cq::EDGE_BOUNDARY) edges.emplace_back(s, geometry.qubit(s, dir));
+    }
+  }
+  return edges;
+}
+
+// Common ending of a stream test
+bool finish(Bench& bench, const std::string& name, uint64_t max_cycles) {
+  bench.run(max_cycles);
+  if (!bench.failed()) bench.check_idle_registers();
+  bench.summary(name);
+  return !bench.failed();
+}
+
+// ============================================================================
+// Tests
+// ============================================================================
+bool test_smoke(const Options& options) {
+  Bench bench(options, seed_of(options, 11));
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  bench.reset(8);
+
+  // Reset values and parameters
+  bench.apb_expect(CQ_REG_ID, 0xffffffffu, CQ_ID_RESET, "ID");
+  bench.apb_expect(CQ_REG_PARAMS, 0xffffffffu,
+                   CQ_PARAMS_VALUE(CQ_D, CQ_NUM_ENGINES, CQ_RING_SLOTS, CQ_MAX_DEFECTS, CQ_CHECK_TYPE), "PARAMS");
+  bench.apb_expect(CQ_REG_CTRL, 0xffffffffu, CQ_CTRL_RESET, "CTRL");
+  bench.apb_expect(CQ_REG_WEIGHTS, 0xffffffffu, CQ_WEIGHTS_RESET, "WEIGHTS");
+  bench.apb_expect(CQ_REG_ERRORS, 0xffffffffu, 0, "ERRORS");
+  bench.apb_expect(CQ_REG_IRQ_ENABLE, 0xffffffffu, 0, "IRQ_ENABLE");
+  bench.apb_expect(CQ_REG_CNT_SEGMENTS, 0xffffffffu, 0, "CNT_SEGMENTS");
+
+  // Bad accesses change nothing
+  bench.apb_write(CQ_REG_WEIGHTS, CQ_WEIGHTS_VALUE(5, 2), 1);
+  bench.apb_write(CQ_REG_WEIGHTS, CQ_WEIGHTS_VALUE(2, 0), 1);
+  bench.apb_expect(CQ_REG_WEIGHTS, 0xffffffffu, CQ_WEIGHTS_RESET, "WEIGHTS after a bad write");
+  bench.apb_write(0x100, 0x1234, 1);
+  bench.apb_read(0x0fc, nullptr, 1);
+  bench.apb_write(CQ_REG_ID, 0, 0);
+  bench.apb_expect(CQ_REG_ID, 0xffffffffu, CQ_ID_RESET, "ID after a write");
+  bench.run_apb(200);
+
+  // A few experiments, one paced
+  uint64_t seed = seed_of(options, 11);
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 3 * d + 2, p, q, seed + 1), 2, 2, 0);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, d, p, q, seed + 2), 1, 4, 0);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 2 * d + 1, p, q, seed + 3), 4, 1, kPaced);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 1, p, q, seed + 4), 3, 3, 0);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 5 * d, 2 * p, 2 * q, seed + 5), 2, 2, 0);
+  bench.set_ready(ReadyMode::Random, 0.6);
+  bool pass = finish(bench, "smoke", 2000000);
+
+  // Counter clear
+  bench.apb_write(CQ_REG_CNT_CLEAR, CQ_CNT_CLEAR_ALL_MASK);
+  bench.apb_expect(CQ_REG_CNT_SEGMENTS, 0xffffffffu, 0, "CNT_SEGMENTS after clear");
+  bench.apb_expect(CQ_REG_CNT_INVALID, 0xffffffffu, 0, "CNT_INVALID after clear");
+  bench.apb_expect(CQ_REG_CNT_OVERFLOW, 0xffffffffu, 0, "CNT_OVERFLOW after clear");
+  bench.apb_expect(CQ_REG_CNT_STALL, 0xffffffffu, 0, "CNT_STALL after clear");
+  bench.run_apb();
+  return pass && !bench.failed();
+}
+
+// Random experiments at p = q = 1 %, paced or back to back
+bool random_stream(const Options& options, const std::string& name, uint64_t seed, int total_rounds, int interval,
+                   ReadyMode mode, bool vary_weights) {
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(5);
+  bench.set_ready(mode, 0.7, 8000);
+  int rounds = 0, experiment = 0;
+  const int weights[][2] = {{2, 2}, {1, 1}, {4, 4}, {1, 4}, {4, 1}, {3, 2}};
+  while (rounds < total_rounds) {
+    int length = 1 + bench.rng().below(6 * d);
+    if (bench.rng().chance(0.3)) length = 6 * d + bench.rng().below(4 * d);
+    int w = vary_weights ? bench.rng().below(6) : 0;
+    bench.add_experiment(cq::make_noisy_experiment(geometry, length, p, q, seed * 1000 + experiment), weights[w][0],
+                         weights[w][1], interval);
+    rounds += length;
+    ++experiment;
+  }
+  std::printf("  %s: %d experiments, %d rounds\n", name.c_str(), experiment, rounds);
+  return finish(bench, name, 80ull * 1000 * 1000);
+}
+
+bool test_random_paced(const Options& options) {
+  int rounds = options.rounds > 0 ? options.rounds : 12 * CQ_D;
+  return random_stream(options, "random_paced", seed_of(options, 21), rounds, kPaced, ReadyMode::Random, false);
+}
+
+bool test_random_b2b(const Options& options) {
+  int rounds = options.rounds > 0 ? options.rounds : 100 * CQ_D;
+  return random_stream(options, "random_b2b", seed_of(options, 22), rounds, 0, ReadyMode::Bursty, true);
+}
+
+// Cycle budget at one round per microsecond with a free output, p = q = 1 %
+bool test_budget(const Options& options) {
+  uint64_t seed = seed_of(options, 23);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(5);
+  int experiments = options.rounds > 0 ? options.rounds : 3;
+  for (int e = 0; e < experiments; ++e) {
+    bench.add_experiment(cq::make_noisy_experiment(geometry, 10 * d + e * 5, p, q, seed * 100 + e), 2, 2, kPaced);
+  }
+  bool pass = finish(bench, "budget", 80ull * 1000 * 1000);
+  const uint64_t limit = 30000;
+  uint64_t worst = bench.core_latency("budget");
+  if (worst > limit) {
+    bench.fail("A_k ready to its status beat took " + std::to_string(worst) + " cycles, over the " +
+               std::to_string(limit) + " cycle budget");
+    pass = false;
+  }
+  return pass;
+}
+
+// Chains through the edges of core 1 (rounds 2D .. 3D-1) and core 0
+bool test_core_edge_chain(const Options& options) {
+  uint64_t seed = seed_of(options, 31);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  int rounds = 5 * d;
+  cq::Rng& rng = bench.rng();
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Random, 0.8);
+
+  std::vector<Pattern> patterns;
+  for (int variant = 0; variant < 8; ++variant) {
+    Pattern pattern(geometry, rounds);
+    int s = rng.below(geometry.num_stabs);
+    switch (variant) {
+      case 0:  // measurement error on the last round of core 0
+        pattern.flip_meas(d - 1, s);
+        break;
+      case 1:  // the same at the last round of core 1
+        pattern.flip_meas(3 * d - 1, s);
+        break;
+      case 2:  // time chain from core 1 into seam 1
+        for (int r = 3 * d - 3; r <= 3 * d; ++r) pattern.flip_meas(r, s);
+        break;
+      case 3:  // time chain from seam 0 into core 1
+        for (int r = 2 * d - 2; r <= 2 * d + 1; ++r) pattern.flip_meas(r, s);
+        break;
+      case 4: {  // diagonal chain, data error then measurement errors across the edge
+        int q = geometry.stab_qubits(s).front();
+        pattern.flip_data(3 * d - 1, q);
+        pattern.flip_meas(3 * d - 1, s);
+        pattern.flip_meas(3 * d, s);
+        break;
+      }
+      case 5:  // last seam round below core 1
+        pattern.flip_meas(2 * d - 1, s);
+        pattern.flip_meas(2 * d - 1, (s + 1) % geometry.num_stabs);
+        break;
+      case 6:  // pairs on both edges of core 1 together with light noise
+        pattern.flip_meas(3 * d - 1, s);
+        pattern.flip_meas(2 * d - 1, s);
+        pattern.noise(rng, 0.003, 0.003);
+        break;
+      default: {  // spatial chain in the last core round plus a time step out of the core
+        std::vector<int> qubits = geometry.stab_qubits(s);
+        for (int q : qubits) pattern.flip_data(3 * d - 1, q);
+        pattern.flip_meas(3 * d - 1, s);
+        break;
+      }
+    }
+    patterns.push_back(pattern);
+  }
+  for (size_t i = 0; i < patterns.size(); ++i) {
+    bench.add_experiment(patterns[i].build(geometry), 2, 2, 0);
+  }
+  // Same patterns with unequal weights, which moves the choice between space and time
+  for (size_t i = 0; i < patterns.size(); ++i) {
+    bench.add_experiment(patterns[i].build(geometry), i % 2 ? 1 : 4, i % 2 ? 4 : 1, 0);
+  }
+  return finish(bench, "core_edge_chain", 40ull * 1000 * 1000);
+}
+
+// Clusters at a spatial boundary and an open time edge of a window
+bool test_corner_cluster(const Options& options) {
+  uint64_t seed = seed_of(options, 41);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  int rounds = 5 * d;
+  cq::Rng& rng = bench.rng();
+  bench.reset(5);
+  std::vector<std::pair<int, int>> edges = boundary_edges(geometry);
+
+  // Window edges: top of A_0 (2D-1), bottom of A_1 (D), top of A_1 (4D-1), bottom of A_2 (3D)
+  const int window_edges[] = {2 * d - 1, d, 4 * d - 1, 3 * d};
+  const int weights[][2] = {{2, 2}, {1, 4}, {4, 1}, {3, 3}};
+  int count = 0;
+  for (int e = 0; e < 4; ++e) {
+    int edge = window_edges[e];
+    Pattern pattern(geometry, rounds);
+    for (int k = 0; k < 3; ++k) {
+      auto be = edges[rng.below(static_cast<int>(edges.size()))];
+      switch (k) {
+        case 0:  // boundary qubit error starting at the window edge
+          pattern.flip_data(edge, be.second);
+          break;
+        case 1:  // measurement error on a boundary stabilizer at the edge
+          pattern.flip_meas(edge, be.first);
+          break;
+        default:  // both, one round inside
+          pattern.flip_data(edge - 1 >= 0 ? edge - 1 : edge, be.second);
+          pattern.flip_meas(edge, be.first);
+          break;
+      }
+    }
+    for (int w = 0; w < 4; ++w) {
+      bench.add_experiment(pattern.build(geometry), weights[w][0], weights[w][1], 0);
+      ++count;
+    }
+  }
+  // Corner stabilizers (two boundary edges) at every window edge
+  for (int s = 0; s < geometry.num_stabs; ++s) {
+    int boundary = 0;
+    for (int dir = 0; dir < 4; ++dir) boundary += geometry.kind(s, dir) == cq::EDGE_BOUNDARY;
+    if (boundary < 2) continue;
+    Pattern pattern(geometry, rounds);
+    for (int edge : window_edges) pattern.flip_meas(edge, s);
+    bench.add_experiment(pattern.build(geometry), 2, 2, 0);
+    ++count;
+  }
+  std::printf("  corner_cluster: %d experiments\n", count);
+  return finish(bench, "corner_cluster", 40ull * 1000 * 1000);
+}
+
+// Final round at each position of the segment pattern (DR-02)
+bool test_final_round_positions(const Options& options) {
+  uint64_t seed = seed_of(options, 51);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Random, 0.7);
+  std::vector<int> lengths;
+  for (int k = 0; k < 3; ++k) {
+    int base = 2 * k * d;
+    lengths.push_back(base + 1);              // first round of core k
+    lengths.push_back(base + d);              // last core round
+    lengths.push_back(base + d + 1);          // first seam round
+    lengths.push_back(base + d + d / 2 + 1);  // mid seam
+    lengths.push_back(base + 2 * d);          // last seam round
+  }
+  int e = 0;
+  for (int length : lengths) {
+    bench.add_experiment(cq::make_noisy_experiment(geometry, length, p, q, seed * 100 + e), 2, 2, e % 3 == 2 ? kPaced : 0);
+    ++e;
+  }
+  return finish(bench, "final_round_positions", 40ull * 1000 * 1000);
+}
+
+// Final seams of 1, 5 and D rounds after long experiments (DR-03)
+bool test_final_seams(const Options& options) {
+  uint64_t seed = seed_of(options, 61);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Random, 0.8);
+  const int lengths[] = {6 * d + 3, 7 * d + 1, 7 * d + 5, 8 * d, 9 * d + 1, 3 * d + 5, 4 * d};
+  int e = 0;
+  for (int length : lengths) {
+    bench.add_experiment(cq::make_noisy_experiment(geometry, length, p, q, seed * 100 + e), 2, 2, 0);
+    ++e;
+  }
+  return finish(bench, "final_seams", 40ull * 1000 * 1000);
+}
+
+// Final seams right after reset, while the engines initialize (DR-03)
+bool test_final_seams_after_reset(const Options& options) {
+  uint64_t seed = seed_of(options, 62);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(3);
+  const int lengths[] = {d + 1, d + 5, 2 * d, d + 1};
+  int e = 0;
+  for (int length : lengths) {
+    bench.add_experiment(cq::make_noisy_experiment(geometry, length, p, q, seed * 100 + e), 2, 2, 0);
+    ++e;
+  }
+  bool pass = finish(bench, "final_seams_after_reset", 10ull * 1000 * 1000);
+
+  // A second reset in the middle of initialization, then the same again
+  Bench again(options, seed + 1);
+  again.reset(3);
+  again.run_cycles(static_cast<uint64_t>(d) * geometry.num_stabs);
+  again.reset(2);
+  e = 0;
+  for (int length : lengths) {
+    again.add_experiment(cq::make_noisy_experiment(geometry, length, p, q, seed * 200 + e), 2, 2, 0);
+    ++e;
+  }
+  pass &= finish(again, "final_seams_after_second_reset", 10ull * 1000 * 1000);
+  return pass;
+}
+
+// A 20-round experiment, a long one, then many short ones ending in seams (DR-06)
+bool test_short_after_long(const Options& options) {
+  uint64_t seed = seed_of(options, 71);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Random, 0.8);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 20, p, q, seed * 100), 2, 2, 0);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 10 * d + 4, p, q, seed * 100 + 1), 2, 2, 0);
+  int loops = options.rounds > 0 ? options.rounds : 40;
+  for (int e = 0; e < loops; ++e) {
+    int length = d + 1 + bench.rng().below(d);
+    bench.add_experiment(cq::make_noisy_experiment(geometry, length, p, q, seed * 100 + 2 + e), 2, 2, 0);
+  }
+  return finish(bench, "short_after_long", 40ull * 1000 * 1000);
+}
+
+// Long output stalls across many short experiments (DR-07)
+bool test_output_stall(const Options& options) {
+  uint64_t seed = seed_of(options, 81);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(5);
+  int loops = options.rounds > 0 ? options.rounds : 40;
+  for (int e = 0; e < loops; ++e) {
+    int length = 1 + bench.rng().below(3 * d);
+    bench.add_experiment(cq::make_noisy_experiment(geometry, length, p, q, seed * 100 + e), 2, 2, 0);
+  }
+
+  // Stalls of 20k to 60k cycles, with short open spells in between
+  uint64_t t = 5000;
+  for (int k = 0; k < 8; ++k) {
+    uint64_t length = 20000 + static_cast<uint64_t>(bench.rng().below(40000));
+    bench.at_cycle(t, [&bench, t, length]() { bench.stall_output_until(t + length); });
+    t += length + 200 + static_cast<uint64_t>(bench.rng().below(3000));
+  }
+  bench.set_ready(ReadyMode::Random, 0.9);
+  bool pass = finish(bench, "output_stall", 40ull * 1000 * 1000);
+  if (bench.stall_cycles() == 0) {
+    bench.fail("output stalls never held s_syn_tready low");
+    pass = false;
+  }
+  return pass;
+}
+
+// Segment densities that make the engines finish out of order (DR-01)
+bool test_out_of_order(const Options& options) {
+  uint64_t seed = seed_of(options, 91);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  cq::Rng& rng = bench.rng();
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Random, 0.9);
+  for (int e = 0; e < 3; ++e) {
+    int segments = 14 + e;
+    int rounds = segments * d - (e == 1 ? d / 2 : 0);
+    Pattern pattern(geometry, rounds);
+    for (int segment = 0; segment < segments; ++segment) {
+      double density = segment % 4 == 0 ? 0.025 : (segment % 4 == 2 ? 0.0 : 0.004);
+      if (e == 2) density = rng.chance(0.5) ? 0.02 : 0.001;
+      for (int r = segment * d; r < std::min(rounds, (segment + 1) * d); ++r) {
+        for (int qubit = 0; qubit < geometry.num_qubits; ++qubit) {
+          if (rng.chance(density)) pattern.flip_data(r, qubit);
+        }
+        for (int s = 0; s < geometry.num_stabs; ++s) {
+          if (rng.chance(density)) pattern.flip_meas(r, s);
+        }
+      }
+    }
+    bench.add_experiment(pattern.build(geometry), 2, 2, 0);
+  }
+  bool pass = finish(bench, "out_of_order", 40ull * 1000 * 1000);
+  uint32_t peak = 0;
+  bench.apb_read(CQ_REG_PEAK_WAITING, [&peak](uint32_t data, bool) { peak = data; });
+  bench.run_apb();
+  std::printf("  out_of_order: PEAK_WAITING %u, %d engine results finished behind a later segment\n", peak,
+              bench.out_of_order());
+  if (CQ_NUM_ENGINES == 1) {
+    std::printf("  out_of_order: one engine, so the finishing order is not checked\n");
+  } else if (!bench.probe_available()) {
+    bench.fail("this build has no per-engine result buses to observe the finishing order");
+  } else if (bench.out_of_order() == 0) {
+    bench.fail("no engine finished out of order");
+  }
+  return pass && !bench.failed();
+}
+
+// Experiments of 1, D, D+1, D+3, 2D, 2D+1 and 3D rounds back to back
+bool test_lengths(const Options& options) {
+  uint64_t seed = seed_of(options, 101);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Random, 0.7);
+  const int lengths[] = {1, d, d + 1, d + 3, 2 * d, 2 * d + 1, 3 * d, 1, 1, 3 * d, d};
+  int e = 0;
+  for (int length : lengths) {
+    bench.add_experiment(cq::make_noisy_experiment(geometry, length, p, q, seed * 100 + e), 2, 2, 0);
+    ++e;
+  }
+  return finish(bench, "lengths", 20ull * 1000 * 1000);
+}
+
+// Reset in mid traffic, then a beat in the first cycle. With setup_in_reset the
+// APB setup phase is in the last reset cycle, so the access completes in the
+// first cycle after reset, otherwise the access starts in that cycle.
+bool reset_test(const Options& options, const std::string& name, uint64_t seed, bool setup_in_reset) {
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Random, 0.7);
+  for (int e = 0; e < 4; ++e) {
+    bench.add_experiment(cq::make_noisy_experiment(geometry, 3 * d + e, p, q, seed * 100 + e), 2, 2, 0);
+  }
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 8 * d, p, q, seed * 100 + 9), 3, 1, 0);
+  // Reset once half the beats are in, at a random cycle after that
+  while (bench.accepted_beats() < bench.planned_beats() / 2 && !bench.failed() && bench.cycle() < 4000000) {
+    bench.run_cycles(1);
+  }
+  bench.run_cycles(static_cast<uint64_t>(bench.rng().below(300)));
+  std::printf("  %s: reset after %d of %d beats and %d segments\n", name.c_str(), bench.accepted_beats(),
+              bench.planned_beats(), bench.segments_received());
+  bool pass = !bench.failed();
+
+  bench.clear_apb();
+  auto check_id = [&bench](uint32_t data, bool) {
+    if (data != CQ_ID_RESET) bench.fail("ID read right after reset");
+  };
+  if (setup_in_reset) bench.apb_read(CQ_REG_ID, check_id);
+  bench.reset(4, setup_in_reset);
+  if (!setup_in_reset) bench.apb_read(CQ_REG_ID, check_id);
+  bench.check_first_cycle_after_reset();
+  for (int e = 0; e < 3; ++e) {
+    bench.add_experiment(cq::make_noisy_experiment(geometry, 2 * d + 3 + e, p, q, seed * 100 + 20 + e), 2, 2, 0);
+  }
+  bench.apb_expect(CQ_REG_WEIGHTS, 0xffffffffu, CQ_WEIGHTS_RESET, "WEIGHTS after reset");
+  pass &= finish(bench, name, 20ull * 1000 * 1000);
+  return pass;
+}
+
+bool test_reset_mid_traffic(const Options& options) {
+  return reset_test(options, "reset_mid_traffic", seed_of(options, 111), false);
+}
+
+bool test_reset_apb_first_cycle(const Options& options) {
+  return reset_test(options, "reset_apb_first_cycle", seed_of(options, 112), true);
+}
+
+// Resets at random points of mixed traffic, each followed by more traffic
+bool test_reset_storm(const Options& options) {
+  uint64_t seed = seed_of(options, 191);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  cq::Rng& rng = bench.rng();
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Bursty, 0.7, 5000);
+  int e = 0;
+  for (int phase = 0; phase < 6; ++phase) {
+    for (int k = 0; k < 4; ++k) {
+      int length = 1 + rng.below(4 * d);
+      double p = 0.003 + 0.02 * rng.uniform();
+      bench.add_experiment(cq::make_noisy_experiment(geometry, length, p, p, seed * 1000 + e), 1 + rng.below(4),
+                           1 + rng.below(4), rng.chance(0.2) ? kPaced : 0);
+      ++e;
+    }
+    if (phase == 5) break;
+
+    // Reset after a random share of the beats, or while the output drains
+    int stop = rng.below(bench.planned_beats() + 1);
+    while (bench.accepted_beats() < stop && !bench.failed() && bench.cycle() < 20000000) bench.run_cycles(1);
+    bench.run_cycles(static_cast<uint64_t>(rng.below(2000)));
+    if (bench.failed()) break;
+    int length = 1 + rng.below(6);
+    std::printf("  reset_storm: reset %d of %d cycles after %d of %d beats and %d segments\n", phase, length,
+                bench.accepted_beats(), bench.planned_beats(), bench.segments_received());
+    bench.clear_apb();
+    bench.reset(length, rng.chance(0.5));
+  }
+  return finish(bench, "reset_storm", 40ull * 1000 * 1000);
+}
+
+// Closing beats with tuser and tlast unequal, errors and the interrupt
+bool test_protocol(const Options& options) {
+  uint64_t seed = seed_of(options, 121);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(5);
+  bench.apb_write(CQ_REG_IRQ_ENABLE, CQ_ERR_PROTOCOL_MASK);
+  bench.run_apb();
+
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 2 * d + 2, p, q, seed * 100), 2, 2, 0);
+  cq::NoisyExperiment user_only = cq::make_noisy_experiment(geometry, 3 * d + 4, p, q, seed * 100 + 1);
+  user_only.beats.back().tlast = false;
+  bench.add_experiment(user_only, 2, 2, 0);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 4 * d + 1, p, q, seed * 100 + 2), 2, 2, 0);
+  cq::NoisyExperiment last_only = cq::make_noisy_experiment(geometry, d + 3, p, q, seed * 100 + 3);
+  last_only.beats.back().tuser = false;
+  bench.add_experiment(last_only, 2, 2, 0);
+  cq::NoisyExperiment short_user = cq::make_noisy_experiment(geometry, 1, p, q, seed * 100 + 4);
+  short_user.beats.back().tlast = false;
+  bench.add_experiment(short_user, 2, 2, 0);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 2 * d, p, q, seed * 100 + 5), 2, 2, 0);
+  bool pass = finish(bench, "protocol", 20ull * 1000 * 1000);
+
+  bench.step();
+  if (!bench.failed() && !bench.irq()) {
+    bench.fail("irq low with ERRORS.protocol and its enable set");
+  }
+  bench.apb_write(CQ_REG_ERRORS, CQ_ERR_PROTOCOL_MASK);
+  bench.apb_expect(CQ_REG_ERRORS, CQ_ERR_PROTOCOL_MASK, 0, "ERRORS after clear");
+  bench.run_apb();
+  bench.step();
+  if (bench.irq()) bench.fail("irq high after ERRORS was cleared");
+  return pass && !bench.failed();
+}
+
+// Enable cleared and set in the middle of an experiment
+bool test_enable_toggle(const Options& options) {
+  uint64_t seed = seed_of(options, 131);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Random, 0.8);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 5 * d + 3, p, q, seed * 100), 2, 2, 0);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 3 * d, p, q, seed * 100 + 1), 2, 2, 0);
+
+  // Off after round 2D+4 for 30k cycles, off again at the experiment boundary
+  std::vector<int> stops = {2 * d + 4, 5 * d + 3};
+  for (int beat : stops) {
+    bench.at_accept(beat, [&bench]() {
+      bench.apb_write(CQ_REG_CTRL, 0);
+      uint64_t now = bench.cycle();
+      bench.at_cycle(now + 30000, [&bench]() { bench.apb_write(CQ_REG_CTRL, CQ_CTRL_ENABLE_MASK); });
+    });
+  }
+  return finish(bench, "enable_toggle", 20ull * 1000 * 1000);
+}
+
+// Weight write during an experiment takes effect at the next one
+bool test_weight_write(const Options& options) {
+  uint64_t seed = seed_of(options, 141);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.015), q = rate(options.q, 0.015);
+  bench.reset(5);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 4 * d, p, q, seed * 100), 2, 2, 0);
+  ApbOp op;
+  op.write = true;
+  op.addr = CQ_REG_WEIGHTS;
+  op.data = CQ_WEIGHTS_VALUE(4, 1);
+  bench.apb_before_beat(2 * d, op);
+  bench.set_plan_weights(4, 1);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 3 * d + 2, p, q, seed * 100 + 1), 4, 1, 0);
+  op.data = CQ_WEIGHTS_VALUE(1, 3);
+  bench.apb_before_beat(4 * d + 1, op);
+  bench.set_plan_weights(1, 3);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 2 * d, p, q, seed * 100 + 2), 1, 3, 0);
+  return finish(bench, "weight_write", 20ull * 1000 * 1000);
+}
+
+// Segment bank and window overflow, with the neighbour reason
+bool test_overflow(const Options& options) {
+  uint64_t seed = seed_of(options, 151);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  bench.reset(5);
+  double heavy = 0.25;
+  // Heavy core 1 only, then heavy everywhere, then a clean experiment
+  Pattern pattern(geometry, 5 * d);
+  cq::Rng& rng = bench.rng();
+  for (int r = 2 * d; r < 3 * d; ++r) {
+    for (int s = 0; s < geometry.num_stabs; ++s) {
+      if (rng.chance(heavy)) pattern.flip_meas(r, s);
+    }
+  }
+  bench.add_experiment(pattern.build(geometry), 2, 2, 0);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 4 * d + 2, heavy, heavy, seed * 100 + 1), 2, 2, 0);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 3 * d, 0.01, 0.01, seed * 100 + 2), 2, 2, 0);
+  bench.apb_write(CQ_REG_IRQ_ENABLE, CQ_ERR_OVERFLOW_MASK | CQ_ERR_BANK_MASK);
+  bool pass = finish(bench, "overflow", 40ull * 1000 * 1000);
+  bench.step();
+  if (pass && CQ_MAX_DEFECTS < 3 * d * geometry.num_stabs && !bench.irq()) {
+    bench.fail("irq low with ERRORS.overflow or ERRORS.bank enabled");
+  }
+  bench.apb_write(CQ_REG_ERRORS, CQ_ERR_ALL_MASK);
+  bench.run_apb();
+  bench.step();
+  if (bench.irq()) bench.fail("irq high after ERRORS was cleared");
+  return pass && !bench.failed();
+}
+
+// More than 2^16 segments, so the sequence number wraps
+bool test_seq_wrap(const Options& options) {
+  uint64_t seed = seed_of(options, 171);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  cq::Rng& rng = bench.rng();
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Random, 0.95);
+  int target = options.rounds > 0 ? options.rounds : 66000;
+  int segments = 0, e = 0;
+  while (segments < target) {
+    // Mostly one-round experiments, some with a seam, a few long ones
+    int length = 1;
+    if (rng.chance(0.2)) length = d + 1 + rng.below(d);
+    if (rng.chance(0.01)) length = 5 * d + rng.below(3 * d);
+    bench.add_experiment(cq::make_noisy_experiment(geometry, length, p, q, seed * 1000000 + e), 2, 2, 0);
+    segments += (length + d - 1) / d;
+    ++e;
+  }
+  std::printf("  seq_wrap: %d experiments, %d segments\n", e, segments);
+  return finish(bench, "seq_wrap", 400ull * 1000 * 1000);
+}
+
+// Directed error patterns from case files, those written for this build's D
+bool test_cases(const Options& options) {
+  Bench bench(options, seed_of(options, 181));
+  const cq::Geometry& geometry = bench.geometry();
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Random, 0.8);
+  if (options.cases.empty()) {
+    bench.fail("no case folder given (+cases=DIR)");
+    return false;
+  }
+  std::vector<std::string> files;
+  if (DIR* folder = opendir(options.cases.c_str())) {
+    while (dirent* entry = readdir(folder)) {
+      std::string name = entry->d_name;
+      if (name.size() > 5 && name.compare(name.size() - 5, 5, ".case") == 0) files.push_back(name);
+    }
+    closedir(folder);
+  } else {
+    bench.fail("case folder " + options.cases + " cannot be read");
+    return false;
+  }
+  std::sort(files.begin(), files.end());
+
+  int used = 0;
+  for (const std::string& name : files) {
+    std::ifstream in(options.cases + "/" + name);
+    int d = -1, rounds = 0, ws = 2, wt = 2;
+    std::vector<std::pair<int, int>> data, meas;
+    std::string line;
+    int line_number = 0;
+    while (std::getline(in, line)) {
+      ++line_number;
+      std::istringstream fields(line);
+      std::string key;
+      if (!(fields >> key) || key[0] == '#') continue;
+      int a = 0, b = 0;
+      bool ok = true;
+      if (key == "d") {
+        ok = static_cast<bool>(fields >> d);
+      } else if (key == "rounds") {
+        ok = static_cast<bool>(fields >> rounds);
+      } else if (key == "weights") {
+        ok = static_cast<bool>(fields >> ws >> wt);
+      } else if (key == "data") {
+        ok = static_cast<bool>(fields >> a >> b);
+        data.emplace_back(a, b);
+      } else if (key == "meas") {
+        ok = static_cast<bool>(fields >> a >> b);
+        meas.emplace_back(a, b);
+      } else {
+        ok = false;
+      }
+      if (!ok) {
+        bench.fail(name + ":" + std::to_string(line_number) + ": cannot parse \"" + line + "\"");
+        return false;
+      }
+    }
+    if (d != geometry.d) continue;
+    Pattern pattern(geometry, rounds);
+    for (auto& flip : data) {
+      if (flip.first >= rounds || flip.second >= geometry.num_qubits) {
+        bench.fail(name + ": data flip out of range");
+        return false;
+      }
+      pattern.flip_data(flip.first, flip.second);
+    }
+    for (auto& flip : meas) {
+      if (flip.first >= rounds - 1 || flip.second >= geometry.num_stabs) {
+        bench.fail(name + ": measurement flip out of range or in the final round");
+        return false;
+      }
+      pattern.flip_meas(flip.first, flip.second);
+    }
+    std::printf("  cases: %s\n", name.c_str());
+    bench.add_experiment(pattern.build(geometry), ws, wt, 0);
+    ++used;
+  }
+  if (used == 0) {
+    bench.fail("no case file for D=" + std::to_string(geometry.d) + " in " + options.cases);
+    return false;
+  }
+  return finish(bench, "cases", 20ull * 1000 * 1000);
+}
+
+// Everything at once: lengths, noise, weights, protocol faults, enable, reads, backpressure
+bool test_mixed(const Options& options) {
+  uint64_t seed = seed_of(options, 161);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  cq::Rng& rng = bench.rng();
+  bench.reset(3 + rng.below(5));
+  bench.set_ready(ReadyMode::Bursty, 0.7, 3000 + rng.below(20000));
+  if (rng.chance(0.5)) bench.set_valid_gaps(0.2);
+  int total = options.rounds > 0 ? options.rounds : 50 * d;
+  bool protocol_faults = false;
+  int rounds = 0, e = 0;
+  while (rounds < total) {
+    int length = 1 + rng.below(rng.chance(0.7) ? 3 * d : 10 * d);
+    double p = rate(options.p, 0.002 + 0.025 * rng.uniform());
+    cq::NoisyExperiment experiment = cq::make_noisy_experiment(geometry, length, p, p, seed * 1000 + e);
+    if (rng.chance(0.08)) {
+      if (rng.chance(0.5)) {
+        experiment.beats.back().tuser = false;
+      } else {
+        experiment.beats.back().tlast = false;
+      }
+      protocol_faults = true;
+    }
+    int ws = rng.chance(0.5) ? 2 : 1 + rng.below(4), wt = rng.chance(0.5) ? 2 : 1 + rng.below(4);
+    int first = bench.planned_beats();
+    bench.add_experiment(experiment, ws, wt, rng.chance(0.15) ? kPaced : 0);
+
+    // Enable off for a while, somewhere in this experiment
+    if (rng.chance(0.15)) {
+      int beat = first + rng.below(length);
+      uint64_t hold = 100 + rng.below(20000);
+      bench.at_accept(beat, [&bench, hold]() {
+        bench.apb_write(CQ_REG_CTRL, 0);
+        uint64_t now = bench.cycle();
+        bench.at_cycle(now + hold, [&bench]() { bench.apb_write(CQ_REG_CTRL, CQ_CTRL_ENABLE_MASK); });
+      });
+    }
+
+    // Status reads in passing
+    if (rng.chance(0.3)) {
+      int beat = first + rng.below(length);
+      bench.at_accept(beat, [&bench]() {
+        bench.apb_read(CQ_REG_STATUS, nullptr);
+        bench.apb_read(CQ_REG_CNT_SEGMENTS, nullptr);
+      });
+    }
+    rounds += length;
+    ++e;
+  }
+  std::printf("  mixed: %d experiments, %d rounds%s\n", e, rounds, protocol_faults ? ", with protocol faults" : "");
+  return finish(bench, "mixed", 200ull * 1000 * 1000);
+}
+
+}  // namespace
+
+// ============================================================================
+// Registry and command line
+// ============================================================================
+namespace {
+
+void register_tests() {
+  auto& tests = test_registry();
+  tests.push_back({"smoke", test_smoke, "smoke"});
+  tests.push_back({"random_paced", test_random_paced, "default"});
+  tests.push_back({"random_b2b", test_random_b2b, "default"});
+  tests.push_back({"budget", test_budget, "default"});
+  tests.push_back({"core_edge_chain", test_core_edge_chain, "default"});
+  tests.push_back({"corner_cluster", test_corner_cluster, "default"});
+  tests.push_back({"final_round_positions", test_final_round_positions, "default"});
+  tests.push_back({"final_seams", test_final_seams, "default"});
+  tests.push_back({"final_seams_after_reset", test_final_seams_after_reset, "default"});
+  tests.push_back({"short_after_long", test_short_after_long, "default"});
+  tests.push_back({"output_stall", test_output_stall, "default"});
+  tests.push_back({"out_of_order", test_out_of_order, "default"});
+  tests.push_back({"lengths", test_lengths, "default"});
+  tests.push_back({"reset_mid_traffic", test_reset_mid_traffic, "default"});
+  tests.push_back({"reset_apb_first_cycle", test_reset_apb_first_cycle, "default"});
+  tests.push_back({"reset_storm", test_reset_storm, "default"});
+  tests.push_back({"protocol", test_protocol, "default"});
+  tests.push_back({"enable_toggle", test_enable_toggle, "default"});
+  tests.push_back({"weight_write", test_weight_write, "default"});
+  tests.push_back({"overflow", test_overflow, "default"});
+  tests.push_back({"mixed", test_mixed, "default"});
+  tests.push_back({"seq_wrap", test_seq_wrap, "long"});
+  tests.push_back({"cases", test_cases, "default"});
+}
+
+bool starts_with(const std::string& text, const std::string& prefix) {
+  return text.compare(0, prefix.size(), prefix) == 0;
+}
+
+void usage() {
+  std::printf("usage: tb [+test=NAME|all|smoke] [+seed=N] [+rounds=N] [+p=X] [+q=X] [+watchdog=N] [+verbose] [+list]\n");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  register_tests();
+  Options options;
+  bool list = false;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    std::string body = starts_with(arg, "+") ? arg.substr(1) : (starts_with(arg, "--") ? arg.substr(2) : arg);
+    if (starts_with(arg, "+verilator+")) {
+      options.args.push_back(arg);
+    } else if (starts_with(body, "test=")) {
+      options.test = body.substr(5);
+    } else if (starts_with(body, "seed=")) {
+      options.seed = std::strtoull(body.c_str() + 5, nullptr, 0);
+      options.seed_given = true;
+    } else if (starts_with(body, "rounds=")) {
+      options.rounds = std::atoi(body.c_str() + 7);
+    } else if (starts_with(body, "p=")) {
+      options.p = std::atof(body.c_str() + 2);
+    } else if (starts_with(body, "q=")) {
+      options.q = std::atof(body.c_str() + 2);
+    } else if (starts_with(body, "watchdog=")) {
+      options.watchdog = std::atol(body.c_str() + 9);
+    } else if (body == "assert_continue") {
+      options.assert_continue = true;
+    } else if (starts_with(body, "cases=")) {
+      options.cases = body.substr(6);
+    } else if (body == "mutate") {
+      options.mutate = true;
+    } else if (body == "verbose") {
+      options.verbose = 1;
+    } else if (body == "list") {
+      list = true;
+    } else if (body == "help" || body == "h") {
+      usage();
+      return 0;
+    } else if (!starts_with(arg, "+") && !starts_with(arg, "-")) {
+      options.test = arg;
+    } else {
+      std::printf("unknown argument %s\n", arg.c_str());
+      usage();
+      return 2;
+    }
+  }
+  if (list) {
+    for (const TestEntry& entry : test_registry()) std::printf("%s %s\n", entry.name.c_str(), entry.group.c_str());
+    return 0;
+  }
+
+  // Selection: a name, a group, or a comma separated list
+  std::vector<std::string> wanted;
+  size_t start = 0;
+  while (start <= options.test.size()) {
+    size_t comma = options.test.find(',', start);
+    if (comma == std::string::npos) comma = options.test.size();
+    wanted.push_back(options.test.substr(start, comma - start));
+    start = comma + 1;
+  }
+  std::vector<const TestEntry*> selected;
+  for (const TestEntry& entry : test_registry()) {
+    for (const std::string& name : wanted) {
+      bool group = name == "all" ? entry.group == "default" || entry.group == "smoke" : entry.group == name;
+      if (entry.name == name || group) {
+        selected.push_back(&entry);
+        break;
+      }
+    }
+  }
+  if (selected.empty()) {
+    std::printf("no test matches %s\n", options.test.c_str());
+    std::printf("0 passed, 1 failed\n");
+    return 1;
+  }
+
+  std::printf("build D=%d CHECK_TYPE=%d NUM_ENGINES=%d MAX_DEFECTS=%d RING_SLOTS=%d\n", CQ_D, CQ_CHECK_TYPE,
+              CQ_NUM_ENGINES, CQ_MAX_DEFECTS, CQ_RING_SLOTS);
+  int passed = 0, failed = 0;
+  for (const TestEntry* entry : selected) {
+    auto begin = std::chrono::steady_clock::now();
+    std::printf("%s: start\n", entry->name.c_str());
+    std::fflush(stdout);
+    bool ok = entry->function(options);
+    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+    std::string seed = options.seed_given ? std::to_string(options.seed) : std::string("default");
+    std::printf("%s %s (seed %s, %.1f s)\n", ok ? "PASS" : "FAIL", entry->name.c_str(), seed.c_str(), seconds);
+    std::fflush(stdout);
+    (ok ? passed : failed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
