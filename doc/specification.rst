@@ -22,15 +22,15 @@ are in the Cunningham-QEC Interface Specification.
 
 The top level ``cq_decoder`` has the parameters in the following table.
 
-============== ======= ==================================================
-Parameter      Default Meaning
-============== ======= ==================================================
-``D``          17      code distance, odd, 3 or more
-``CHECK_TYPE`` 0       0 decodes Z checks (X errors), 1 decodes X checks
-``NUM_ENGINES`` 4      engine slices in the pool
-``MAX_DEFECTS`` 1024   defects held per window and per segment bank
-``RING_SLOTS`` 8       segment slots in the ring, a power of two
-============== ======= ==================================================
+=============== ======= ==================================================
+Parameter       Default Meaning
+=============== ======= ==================================================
+``D``           17      code distance, odd, 3 or more
+``CHECK_TYPE``  0       0 decodes Z checks (X errors), 1 decodes X checks
+``NUM_ENGINES`` 4       engine slices in the pool
+``MAX_DEFECTS`` 1024    defects held per window and per segment bank
+``RING_SLOTS``  8       segment slots in the ring, a power of two
+=============== ======= ==================================================
 
 2 Geometry
 ==========
@@ -43,12 +43,12 @@ plaquette sits at corner ``(i, j)`` with ``0 <= i, j <= D`` and contains the
 data qubits ``(i-1, j-1)``, ``(i-1, j)``, ``(i, j-1)`` and ``(i, j)`` that
 exist. The plaquettes of each type are listed below.
 
-====================== ===================================== =====================================
-Plaquettes             Z checks (``CHECK_TYPE = 0``)         X checks (``CHECK_TYPE = 1``)
-====================== ===================================== =====================================
-Bulk, ``1..D-1``       ``i + j`` even                        ``i + j`` odd
-Boundary, weight two   ``j = 0`` or ``j = D``, ``i + j`` even ``i = 0`` or ``i = D``, ``i + j`` odd
-====================== ===================================== =====================================
+====================== ======================================== ========================================
+Plaquettes             Z checks (``CHECK_TYPE = 0``)            X checks (``CHECK_TYPE = 1``)
+====================== ======================================== ========================================
+Bulk, ``1..D-1``       ``i + j`` even                           ``i + j`` odd
+Boundary, weight two   ``j = 0`` or ``j = D``, ``i + j`` even   ``i = 0`` or ``i = D``, ``i + j`` odd
+====================== ======================================== ========================================
 
 A boundary plaquette lies strictly between two corners (``1 <= i <= D-1`` on
 the left and right sides, ``1 <= j <= D-1`` on the top and bottom), so the

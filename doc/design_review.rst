@@ -1,0 +1,125 @@
+==========================================
+Cunningham-QEC Design Review Record
+==========================================
+
+1 Scope
+=======
+
+The plan of the decoder was reviewed before design work by readers who had
+no part in it and worked concrete cases through it. A second review of the
+plan later added the cases R2-1 to R2-3. Every case that held is listed
+below with its fix and the test or run that covers it. A name in the last
+column is a test of ``make test`` (top level unless marked engine or model)
+or the make target given.
+
+2 Findings
+==========
+
+The findings of the first review are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 34 34 16
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-01
+     - high
+     - Artificial defects routed through the reorder buffer made B_0 wait for core 1's commit, which waits for seam 0.
+     - The peeler hands both vectors to the dispatcher's artificial store when peeling ends, and that write is "A done".
+     - ``out_of_order``, ``random_b2b``
+   * - DR-02
+     - high
+     - An 18-round experiment marked A_1 ready and wrote a result into the next experiment's slot.
+     - A_k exists only if core k has a round, and readiness uses the final round's segment (specification 6.2).
+     - ``final_round_positions``, ``lengths``
+   * - DR-03
+     - high
+     - Artificial vectors were never cleared, so a final seam read stale vectors, and a one-round seam was loaded twice.
+     - Written bits are cleared at admission, absent vectors read as zero, and a one-round seam is loaded once with both vectors.
+     - ``final_seams``, ``final_seams_after_reset``, engine ``seams``
+   * - DR-04
+     - high
+     - The tag scrub ran beside load and expired freshly loaded defects.
+     - The scrub runs before each load, alone, and only rewrites entries whose tag is not current.
+     - engine ``tags``, checker ``a_edge_tag_fresh``
+   * - DR-05
+     - high
+     - 4-bit tags wrapped within a 40-segment run on engine 0.
+     - 8-bit tags with at most 254 scrub slices (specification 8).
+     - engine ``tags`` (600 windows per engine)
+   * - DR-06
+     - high
+     - The last seam of an experiment waited for a core that never exists, and the ring filled up for good.
+     - A last seam is released at its own commit (specification 6.1).
+     - ``short_after_long``
+   * - DR-07
+     - high
+     - A slot was released before the status beat left, so a new segment overwrote data still being sent.
+     - Commit and release happen on acceptance of the status beat.
+     - ``output_stall``
+   * - DR-08
+     - high
+     - Invalid propagation crossed experiment boundaries.
+     - Neighbour references use the first and last flags (specification 6.3).
+     - ``overflow``, ``overflow_boundary``
+   * - DR-09
+     - high
+     - ``tlast`` without ``tuser`` closed a window above a round that is not a perfect readout, with the frame marked valid.
+     - Either flag ends the experiment, and the last A window is invalid with reason protocol.
+     - ``protocol``
+   * - DR-10
+     - medium
+     - The throughput budget was set against the engine pool, but the binding limit is the ring.
+     - The budget is the chain A_k, B_(k-1) and both status beats within 30,000 cycles (specification 9).
+     - ``make perf-throughput``, ``budget``
+   * - DR-11
+     - medium
+     - Peeling at two cycles per node needs more node-table ports, and back-to-back toggles of one parent lost a toggle.
+     - Peel state in its own tagged table, forwarding on the mark update, three cycles per node.
+     - engine ``shapes``, peeler checker
+   * - DR-12
+     - low
+     - A flat node index needed a divide by the stabilizer count.
+     - Nodes are carried as (round, stabilizer) pairs and addresses formed by shift and add.
+     - ``make synth`` (divider check)
+   * - DR-13
+     - low
+     - Clearing enable cannot drain windows that need later rounds.
+     - Only complete windows drain, and up to three segments wait.
+     - ``enable_toggle``
+   * - DR-14
+     - medium
+     - At 5% an A window overflows at load, so the burst's middle windows finish fast and may not cause backpressure.
+     - None, because the limit is the requirements'. The burst test records whether ``s_syn_tready`` drops.
+     - ``make perf-burst``
+
+The cases of the second review are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 34 34 16
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R2-1
+     - high
+     - With the next round searched before the spatial neighbours, a weight-7 error at a core edge was committed across the wrong node and B_k matched to opposite boundaries.
+     - The direction order puts the four spatial directions before PREV and NEXT (specification 2.2).
+     - ``make perf-low-weight``, model ``lowweight``
+   * - R2-2
+     - high
+     - One geometry table could not serve both the X and the Z instance, so the second instance returned wrong qubits.
+     - ``CHECK_TYPE`` selects the plaquettes, boundaries and observable of either type (specification 2.1, 2.2).
+     - every test of the X-check builds, model ``selftest``
+   * - R2-3
+     - medium
+     - A fusion list of 2,048 edges overflowed on a valid window of 342 isolated defects.
+     - The fusion list holds one entry per frontier node and growth round and is as deep as the node table, so it cannot overflow.
+     - engine ``isolated_many``
