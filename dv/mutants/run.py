@@ -1,0 +1,353 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : runs every mutant of the table against its test
+# ============================================================================
+"""Apply each row of dv/mutants/mutants.tsv to a copy of rtl/ and run its test.
+
+A row is killed when a test that passes on the unchanged RTL fails on the
+copy, whether by a mismatch, the testbench's cycle watchdog, a bound
+assertion or a crash of the simulation. A build error and a wall-clock
+time-out are no kill. The exit status is non-zero when a row survives
+without a waiver, cannot be judged, does not build or has lost its line.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WORK = os.path.join(ROOT, "build", "mutants")
+DV_MAKEFILE = os.path.join(ROOT, "dv", "Makefile")
+
+COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "waiver"]
+
+# Binary of each kind of run, as dv/Makefile names them
+BINARIES = {"top": ("top_%s", "Vcq_decoder"), "engine": ("engine_%s", "Vcq_cluster_engine")}
+
+RESULT_LINE = re.compile(r"^(PASS|FAIL) (\S+)")
+CLOSING_LINE = re.compile(r"^\d+ passed, \d+ failed$")
+REASON_LINE = re.compile(r"(error at cycle.*|watchdog.*|mismatch.*|%Error.*|Assertion failed.*)")
+
+
+# ============================================================================
+# Table
+# ============================================================================
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split("\t")
+            if fields[0] == "id":
+                if fields != COLUMNS:
+                    raise SystemExit("error: %s:%d: columns are not %s" % (path, number, " ".join(COLUMNS)))
+                continue
+            if len(fields) != len(COLUMNS):
+                raise SystemExit("error: %s:%d: %d fields, expected %d" % (path, number, len(fields), len(COLUMNS)))
+            rows.append(dict(zip(COLUMNS, fields)))
+    if not rows:
+        raise SystemExit("error: %s holds no rows" % path)
+    return rows
+
+
+def split_test(name):
+    """top_d5z_all gives (top, d5z, all), as the run names of dv/Makefile."""
+    parts = name.split("_", 2)
+    if len(parts) != 3 or parts[0] not in BINARIES:
+        raise SystemExit("error: test %s is not KIND_CONFIG_TEST" % name)
+    return parts[0], parts[1], parts[2]
+
+
+# ============================================================================
+# Build and run through dv/Makefile
+# ============================================================================
+def make_variable(name):
+    command = ["make", "-s", "--no-print-directory", "-f", DV_MAKEFILE, "--eval", "print-%: ; $(info $($*))@:", "print-" + name]
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0 or not result.stdout.strip():
+        raise SystemExit("error: cannot read %s from dv/Makefile: %s" % (name, result.stderr.strip()))
+    return result.stdout.strip()
+
+
+def prepare(copy_dir):
+    """A copy of rtl/ beside links to the sources that dv/Makefile reads from ROOT."""
+    if os.path.exists(copy_dir):
+        shutil.rmtree(copy_dir)
+    os.makedirs(copy_dir)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(copy_dir, "rtl"))
+    for name in ("include", "tools"):
+        os.symlink(os.path.join(ROOT, name), os.path.join(copy_dir, name))
+
+
+def binary_of(copy_dir, kind, config):
+    folder, program = BINARIES[kind]
+    return os.path.join(copy_dir, "dv", folder % config, program)
+
+
+def build(copy_dir, kind, config, vflags, timeout):
+    """(ok, message) of one build of the copy through dv/Makefile."""
+    target = binary_of(copy_dir, kind, config)
+    command = [
+        "make",
+        "--no-print-directory",
+        "-f",
+        DV_MAKEFILE,
+        "ROOT=" + copy_dir,
+        "BUILD=" + os.path.join(copy_dir, "dv"),
+        "VFLAGS=" + vflags,
+        target,
+    ]
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False, "build time-out after %d s" % timeout
+    if result.returncode != 0 or not os.path.exists(target):
+        lines = [line for line in (result.stdout + result.stderr).splitlines() if "%Error" in line or "error:" in line]
+        return False, (lines[0] if lines else "build failed").strip()[:160]
+    return True, ""
+
+
+def run(copy_dir, kind, config, test, run_flags, timeout, log_name):
+    """(status, tests, reason): status is done, crashed or timeout."""
+    command = [binary_of(copy_dir, kind, config)] + shlex.split(run_flags) + ["+test=" + test]
+    log_path = os.path.join(copy_dir, log_name)
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run(command, cwd=copy_dir, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = None
+    with open(log_path, errors="replace") as log:
+        text = log.read().splitlines()
+    tests = {}
+    reasons = {}
+    current = []
+    for line in text:
+        match = RESULT_LINE.match(line)
+        if match:
+            tests[match.group(2)] = match.group(1)
+            reasons[match.group(2)] = next((r for r in current if r), "")
+            current = []
+        else:
+            found = REASON_LINE.search(line)
+            current.append(found.group(1).strip()[:160] if found else "")
+    if code is None:
+        return "timeout", tests, reasons, "wall-clock time-out after %d s" % timeout
+    closed = any(CLOSING_LINE.match(line) for line in text)
+    if not closed or code not in (0, 1):
+        tail = next((line for line in reversed(text) if line.strip()), "no output")
+        return "crashed", tests, reasons, "exit %s: %s" % (code, tail.strip()[:160])
+    return "done", tests, reasons, ""
+
+
+# ============================================================================
+# Baseline
+# ============================================================================
+def baseline(tests_needed, run_flags, vflags, args):
+    # The few baseline builds keep the parallel compile of dv/Makefile
+    """Per test name, the tests that pass on the unchanged RTL, or an error."""
+    copy_dir = os.path.join(WORK, "baseline")
+    prepare(copy_dir)
+    configs = sorted({split_test(name)[:2] for name in tests_needed})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(configs))) as pool:
+        builds = dict(zip(configs, pool.map(lambda c: build(copy_dir, c[0], c[1], vflags, args.build_timeout), configs)))
+    passing = {}
+    for name in sorted(tests_needed):
+        kind, config, test = split_test(name)
+        ok, message = builds[(kind, config)]
+        if not ok:
+            passing[name] = (None, "baseline does not build: " + message)
+            continue
+        status, tests, reasons, reason = run(copy_dir, kind, config, test, run_flags, args.timeout, name + ".log")
+        good = {test_name for test_name, result in tests.items() if result == "PASS"}
+        failing = sorted(test_name for test_name, result in tests.items() if result == "FAIL")
+        note = ""
+        if status != "done":
+            note = "baseline %s: %s" % (status, reason)
+        elif failing:
+            note = "fails on the unchanged RTL, not counted: " + ", ".join(failing)
+        passing[name] = (good if good else None, note)
+    return passing
+
+
+# ============================================================================
+# One mutant
+# ============================================================================
+def mutate(row, run_flags, vflags, passing, args):
+    begin = time.time()
+    result = dict(row)
+    result.update(status="", detail="", seconds=0.0)
+    copy_dir = os.path.join(WORK, row["id"])
+    prepare(copy_dir)
+
+    # Apply
+    path = os.path.join(copy_dir, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        result.update(status="line gone", detail="line %d is not the old text" % number)
+        return finish(result, begin)
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+    # Build
+    kind, config, test = split_test(row["test"])
+    good, note = passing[row["test"]]
+    if good is None:
+        result.update(status="no baseline", detail=note)
+        return finish(result, begin)
+    ok, message = build(copy_dir, kind, config, vflags, args.build_timeout)
+    if not ok:
+        result.update(status="does not build", detail=message)
+        return finish(result, begin)
+
+    # Run
+    status, tests, reasons, reason = run(copy_dir, kind, config, test, run_flags, args.timeout, "run.log")
+    if status == "timeout":
+        result.update(status="timeout", detail=reason)
+        return finish(result, begin)
+    failed = sorted(name for name in good if tests.get(name) != "PASS")
+    if failed:
+        first = failed[0]
+        why = reasons.get(first) or ("not reached, " + reason if status == "crashed" else "")
+        names = first if len(failed) == 1 else "%s and %d more" % (first, len(failed) - 1)
+        result.update(status="killed", detail="%s%s" % (names, ": " + why if why else ""))
+    elif status == "crashed":
+        result.update(status="killed", detail="simulation crashed, " + reason)
+    else:
+        result.update(status="survived", detail="%d tests pass" % len(good))
+    if not args.keep:
+        shutil.rmtree(os.path.join(copy_dir, "dv"), ignore_errors=True)
+    return finish(result, begin)
+
+
+def finish(result, begin):
+    result["seconds"] = time.time() - begin
+    return result
+
+
+# ============================================================================
+# Report
+# ============================================================================
+def report(results, passing, elapsed, out):
+    lines = []
+    for name, (good, note) in sorted(passing.items()):
+        count = len(good) if good else 0
+        lines.append("baseline %s: %d tests pass%s" % (name, count, ", " + note if note else ""))
+    lines.append("")
+    lines.append("%-4s %-18s %-7s %-16s %-15s %6s  %s" % ("id", "unit", "class", "operator", "result", "time", "detail"))
+    for result in results:
+        status = result["status"]
+        if status == "survived" and result["waiver"] not in ("", "-"):
+            status = "survived, waived"
+        lines.append(
+            "%-4s %-18s %-7s %-16s %-15s %5.0fs  %s"
+            % (
+                result["id"],
+                result["unit"],
+                result["class"],
+                result["operator"],
+                status,
+                result["seconds"],
+                result["detail"],
+            )
+        )
+    survivors = [r for r in results if r["status"] != "killed"]
+    if survivors:
+        lines.append("")
+        lines.append("not killed:")
+        for result in survivors:
+            lines.append("  %s %s:%s %s" % (result["id"], result["file"], result["line"], result["status"]))
+            lines.append("    old: %s" % result["old"])
+            lines.append("    new: %s" % result["new"])
+            if result["waiver"] not in ("", "-"):
+                lines.append("    waiver: %s" % result["waiver"])
+
+    killed = sum(1 for r in results if r["status"] == "killed")
+    waived = sum(1 for r in results if r["status"] == "survived" and r["waiver"] not in ("", "-"))
+    duds = sum(1 for r in results if r["status"] in ("does not build", "line gone"))
+    failed = len(results) - killed - waived - duds
+    lines.append("")
+    lines.append(
+        "%d killed, %d survived, %d waived, %d timed out, %d without baseline, %d do not build, %d lines gone, %.0f s"
+        % (
+            killed,
+            sum(1 for r in results if r["status"] == "survived") - waived,
+            waived,
+            sum(1 for r in results if r["status"] == "timeout"),
+            sum(1 for r in results if r["status"] == "no baseline"),
+            sum(1 for r in results if r["status"] == "does not build"),
+            sum(1 for r in results if r["status"] == "line gone"),
+            elapsed,
+        )
+    )
+    if duds:
+        lines.append("rows that do not build or whose line is gone must leave the table")
+    lines.append("%d passed, %d failed" % (killed, failed))
+    text = "\n".join(lines) + "\n"
+    sys.stdout.write(text)
+    with open(out, "w") as handle:
+        handle.write(text)
+    return failed == 0 and duds == 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the mutant table.")
+    parser.add_argument("--table", default=TABLE)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="mutants at once")
+    parser.add_argument("--only", default="", help="comma separated row ids")
+    parser.add_argument("--units", default="", help="comma separated units whose rows run")
+    parser.add_argument("--timeout", type=int, default=180, help="wall-clock seconds of one test run")
+    parser.add_argument("--build-timeout", type=int, default=900, help="wall-clock seconds of one build")
+    parser.add_argument("--keep", action="store_true", help="keep the build folders of the mutants")
+    args = parser.parse_args()
+
+    begin = time.time()
+    for tool in ("make", "verilator"):
+        if shutil.which(tool) is None:
+            print("error: %s is not on PATH" % tool)
+            print("0 passed, 1 failed")
+            return 1
+    rows = read_table(args.table)
+    if args.only:
+        wanted = set(args.only.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    if args.units:
+        wanted = set(args.units.split(","))
+        rows = [row for row in rows if row["unit"] in wanted]
+    if not rows:
+        print("error: no row selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    # One build at a time per job, so each build compiles on one core
+    run_flags = make_variable("RUN_FLAGS")
+    vflags = re.sub(r"--build-jobs\s+\d+", "--build-jobs 1", make_variable("VFLAGS"))
+    os.makedirs(WORK, exist_ok=True)
+
+    passing = baseline({row["test"] for row in rows}, run_flags, make_variable("VFLAGS"), args)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(mutate, row, run_flags, vflags, passing, args) for row in rows]
+        results = []
+        for future in futures:
+            result = future.result()
+            print("  %s %s %s" % (result["id"], result["status"], result["detail"]), flush=True)
+            results.append(result)
+    ok = report(results, passing, time.time() - begin, os.path.join(WORK, "results.txt"))
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
