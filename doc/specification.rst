@@ -226,8 +226,10 @@ the queue.
 5.2 Peel walk
 -------------
 
-Every loaded defect starts marked. The nodes of all trees are walked in the
-reverse of the order in which they were visited, across the whole window.
+Every loaded defect starts marked. The nodes of each tree are walked in the
+reverse of the order in which they were visited. Trees are disjoint, so the
+order between nodes of different trees is free, and the hardware may search
+several trees at once.
 A marked node emits its parent edge, clears its mark and, if the other end
 of that edge is a node, toggles that node's mark. A root with no parent edge
 that is still marked when it is reached is an internal error, which makes
