@@ -1,0 +1,33 @@
+# ============================================================================
+# reorder.sby : reorder and frame output proof at distance 3
+# ============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_verilog -formal -sv -I. cq_commit_reorder.v cq_frame_out.v cq_formal_reorder.sv
+chparam -set D 3 -set NUM_ENGINES 2 -set MAX_DEFECTS 8 -set RING_SLOTS 4 cq_formal_reorder
+prep -top cq_formal_reorder
+flatten
+memory_map -formal
+opt -full
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+cq_formal_reorder.sv
+../rtl/cq_commit_reorder.v
+../rtl/cq_frame_out.v
+../rtl/cq_defs.vh
