@@ -63,7 +63,7 @@ define require_macros
 	$(call require_files,$(ASAP7_MACRO_LIBS))
 endef
 
-.PHONY: ci tools-check lint lint-verilator lint-slang test perf elab synth clean help \
+.PHONY: ci tools-check lint lint-verilator lint-slang test perf model-test formal coverage mutants elab synth clean help \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7
 
@@ -73,7 +73,10 @@ help:
 	@echo "make perf   throughput, latency, burst and low-weight targets at D=17"
 	@echo "make elab   synthesis lint: latches, loops, undriven and multiple drivers"
 	@echo "make synth  synthesis at D=17 with four engines, ASAP7 slow corner"
-	@echo "make ci     lint, test and elab"
+	@echo "make formal    SymbiYosys proofs at D=3"
+	@echo "make coverage  line and branch coverage of the RTL"
+	@echo "make mutants   the mutant table against its tests"
+	@echo "make ci        lint, test, elab, formal, coverage and mutants"
 
 # Lint and the synthesis lint run in parallel, then the tests with their
 # own parallel builds. Every part runs even when an earlier one fails.
@@ -82,6 +85,9 @@ CI_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 ci:
 	@status=0; \
 	$(MAKE) --no-print-directory -j$(CI_JOBS) --output-sync=target lint elab || status=1; \
+	$(MAKE) --no-print-directory formal || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
 
@@ -147,9 +153,26 @@ $(MACRO_STUBS): syn/liberty_stubs.py $(ASAP7_RAM_FILES)
 test:
 	$(call require_files,dv/Makefile dv/perf/Makefile)
 	@status=0; \
-	$(MAKE) -C dv test || status=1; \
+	$(MAKE) -C dv/model model-test || status=1; \
 	$(MAKE) -C dv/perf perf || status=1; \
+	$(MAKE) -C dv test || status=1; \
 	exit $$status
+
+model-test:
+	$(call require_files,dv/model/Makefile)
+	$(MAKE) -C dv/model model-test
+
+formal:
+	$(call require_files,formal/Makefile)
+	$(MAKE) -C formal -j3 formal
+
+coverage:
+	$(call require_files,dv/coverage/Makefile)
+	$(MAKE) -C dv/coverage coverage
+
+mutants:
+	$(call require_files,dv/mutants/Makefile)
+	$(MAKE) -C dv/mutants mutants
 
 perf:
 	$(call require_files,dv/perf/Makefile)
