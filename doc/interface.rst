@@ -121,7 +121,7 @@ Offset Name          Type  Reset        Fields
 bit. Counters are 32 bits and wrap. An error event in the same cycle as a
 write of one to its ERRORS bit leaves the bit set. A write to CNT_CLEAR
 clears PEAK_WAITING too, and a counter event in the same cycle as that write
-is not counted. STATUS shows the busy bits of the first four engines, and
+is not counted. A read of CNT_CLEAR returns 0. STATUS shows the busy bits of the first four engines, and
 PARAMS reports the ring slot count in four bits.
 
 The weights are latched at the first round of each experiment, so a weight
@@ -142,4 +142,5 @@ flight, and returns the registers to their reset values. In the first cycle
 after ``rst_n`` rises, ``s_syn_tready`` is high and an APB access completes,
 and the beat taken is round 0 of a new experiment with sequence number 0.
 The engines spend about ``3D * (D*D-1)/2`` cycles after reset writing their
-tags, which delays only the first windows.
+tags, which delays only the first windows. During that pass STATUS shows
+the block and every engine busy.

@@ -45,7 +45,8 @@ CXX_INCLUDES := -I$(DV_DIR)/model -I$(DV_DIR)/tb -I$(ROOT)/include
 # ----------------------------------------------------------------------------
 # A name holds D and the check type (d17z, d5x), and optionally -m32 for a
 # defect limit of 32, -e1 for one engine and -r16 for sixteen ring slots.
-TOP_CONFIGS    := d5z d5x d17z d5z-m32 d5z-e1 d5z-r16
+TOP_CONFIGS    := d5z d5x d17z d17x d5z-m32 d5z-e1 d5z-r16
+SIM_CONFIGS    := d5z d17z
 ENGINE_CONFIGS := d5z d17z d5z-m32
 cfg_d   = $(if $(findstring d17,$(1)),17,5)
 cfg_ct  = $(if $(findstring x,$(1)),1,0)
@@ -63,6 +64,7 @@ endef
 
 TOP_BIN    = $(BUILD)/top_$(1)/Vcq_decoder
 ENGINE_BIN = $(BUILD)/engine_$(1)/Vcq_cluster_engine
+SIM_BIN    = $(BUILD)/sim_$(1)/Vcq_decoder
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -83,13 +85,24 @@ $(call ENGINE_BIN,$(1)): $(RTL_LIST) $$(RTL_FILES) $$(CHECKERS) $(ENGINE_SRCS) $
 	  > $(BUILD)/engine_$(1).build.log 2>&1 || (tail -40 $(BUILD)/engine_$(1).build.log; exit 1)
 endef
 
+# The same top-level testbench built by the simulator
+define sim_build
+$(call SIM_BIN,$(1)): $(RTL_LIST) $$(RTL_FILES) $$(CHECKERS) $(TB_SRCS) $(TB_HDRS) $$(MODEL_SRCS) $$(MODEL_HDRS)
+	@mkdir -p $(BUILD)/sim_$(1)
+	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) --top-module cq_decoder --Mdir $(BUILD)/sim_$(1) \
+	  $(call cfg_flags,$(1)) -f $(RTL_LIST) $$(CHECKERS) $(TB_SRCS) $$(MODEL_SRCS) \
+	  > $(BUILD)/sim_$(1).build.log 2>&1 || (tail -40 $(BUILD)/sim_$(1).build.log; exit 1)
+endef
+
 $(foreach c,$(TOP_CONFIGS),$(eval $(call top_build,$(c))))
 $(foreach c,$(ENGINE_CONFIGS),$(eval $(call engine_build,$(c))))
+$(foreach c,$(SIM_CONFIGS),$(eval $(call sim_build,$(c))))
 
-.PHONY: build build-top build-engine
+.PHONY: build build-top build-engine build-sim
 build-top: $(foreach c,$(TOP_CONFIGS),$(call TOP_BIN,$(c)))
 build-engine: $(foreach c,$(ENGINE_CONFIGS),$(call ENGINE_BIN,$(c)))
-build: build-top build-engine
+build-sim: $(foreach c,$(SIM_CONFIGS),$(call SIM_BIN,$(c)))
+build: build-top build-engine build-sim
 
 # ----------------------------------------------------------------------------
 # Runs
@@ -98,13 +111,20 @@ build: build-top build-engine
 # summary decides. A run is named KIND_CONFIG_TEST, with .sN for seed N.
 TOP_TESTS := random_paced random_b2b budget core_edge_chain corner_cluster final_round_positions final_seams \
              final_seams_after_reset short_after_long output_stall out_of_order lengths \
-             reset_mid_traffic reset_apb_first_cycle reset_storm protocol enable_toggle weight_write overflow mixed cases
+             reset_mid_traffic reset_apb_first_cycle reset_storm protocol enable_toggle weight_write overflow mixed cases \
+             overflow_boundary registers
 
+# overflow_boundary and registers need windows that can pass the defect limit,
+# so they run at D = 17 and in the -m32 build only. The simulator runs two
+# tests of its own build, d17z included, which builds in seconds.
 RUNS := top_d5z_smoke top_d5x_smoke top_d5z_all top_d5x_all \
         top_d5z-m32_all top_d5z-e1_all top_d5z-r16_all top_d5z_seq_wrap \
         $(addprefix top_d17z_,$(TOP_TESTS)) \
         top_d17z_random_b2b.s2 top_d17z_random_b2b.s3 top_d17z_random_paced.s2 \
         top_d17z_mixed.s2 top_d17z_mixed.s3 top_d17z_mixed.s4 \
+        top_d5z-m32_overflow_boundary top_d5z-m32_registers \
+        top_d17x_random_paced top_d17x_final_round_positions \
+        sim_d5z_smoke sim_d17z_random_paced \
         engine_d5z_all engine_d5z-m32_all engine_d17z_all engine_d17z_tags.s2
 
 run_base = $(firstword $(subst ., ,$(1)))
@@ -112,7 +132,7 @@ run_seed = $(patsubst s%,%,$(word 2,$(subst ., ,$(1))))
 run_cfg  = $(word 2,$(subst _, ,$(call run_base,$(1))))
 run_kind = $(word 1,$(subst _, ,$(1)))
 run_test = $(patsubst $(call run_kind,$(1))_$(call run_cfg,$(1))_%,%,$(call run_base,$(1)))
-run_bin  = $(if $(filter top,$(call run_kind,$(1))),$(call TOP_BIN,$(call run_cfg,$(1))),$(call ENGINE_BIN,$(call run_cfg,$(1))))
+run_bin  = $(call $(if $(filter top,$(call run_kind,$(1))),TOP_BIN,$(if $(filter sim,$(call run_kind,$(1))),SIM_BIN,ENGINE_BIN)),$(call run_cfg,$(1)))
 run_args = $(if $(call run_seed,$(1)),+seed=$(call run_seed,$(1)),$(SEED_ARG))
 
 SEED_ARG = $(if $(SEED),+seed=$(SEED))
@@ -140,7 +160,11 @@ FORCE:
 # ----------------------------------------------------------------------------
 .PHONY: test test-top test-engine test-sim clean
 
-test: $(foreach r,$(RUNS),$(BUILD)/logs/$(r).log)
+# D = 17 builds are the longest, so their runs are listed first and start first
+RUNS_D17   := $(foreach r,$(RUNS),$(if $(findstring _d17,$(r)),$(r)))
+RUNS_ORDER := $(RUNS_D17) $(filter-out $(RUNS_D17),$(RUNS))
+
+test: $(foreach r,$(RUNS_ORDER),$(BUILD)/logs/$(r).log)
 	@$(DV_DIR)/summary.sh $^
 
 test-top: $(foreach r,$(filter top_%,$(RUNS)),$(BUILD)/logs/$(r).log)

@@ -84,6 +84,7 @@ class EngineBench {
 
   const cq::Geometry& geometry() const { return geometry_; }
   const cq::Decoder& decoder() const { return decoder_; }
+  const cq::WindowResult& last_expect() const { return jobs_.back().expect; }
   cq::Rng& rng() { return rng_; }
   bool failed() const { return failures_ > 0; }
 
@@ -686,6 +687,95 @@ bool test_tags(const Options& options) {
   return finish_test(bench, "tags", 0.9);
 }
 
+// Stabilizers with an even corner row and no boundary edge, on every other
+// round: no two are joined by an edge, so every defect grows alone until one
+// round fuses all of them (R2-3)
+std::vector<int> isolated_lattice(const cq::Geometry& geometry) {
+  std::vector<int> lattice;
+  for (int s = 0; s < geometry.num_stabs; ++s) {
+    bool interior = geometry.corner_i(s) % 2 == 0;
+    for (int dir = 0; dir < 4; ++dir) interior = interior && geometry.kind(s, dir) == cq::EDGE_NODE;
+    if (interior) lattice.push_back(s);
+  }
+  return lattice;
+}
+
+std::vector<cq::Defect> isolated_defects(const cq::Geometry& geometry, int first_round, int count) {
+  std::vector<int> lattice = isolated_lattice(geometry);
+  std::vector<cq::Defect> defects;
+  for (int r = first_round; static_cast<int>(defects.size()) < count; r += 2) {
+    for (int s : lattice) {
+      if (static_cast<int>(defects.size()) == count) break;
+      defects.push_back({r, s});
+    }
+  }
+  return defects;
+}
+
+bool adjacent_pair(const cq::Geometry& geometry, const std::vector<cq::Defect>& defects) {
+  std::vector<std::vector<uint8_t>> taken;
+  for (const cq::Defect& defect : defects) {
+    if (defect.round >= static_cast<int>(taken.size())) taken.resize(defect.round + 2, std::vector<uint8_t>(geometry.num_stabs, 0));
+    taken[defect.round][defect.stab] = 1;
+  }
+  for (const cq::Defect& defect : defects) {
+    if (taken[defect.round + 1][defect.stab]) return true;
+    for (int dir = 0; dir < 4; ++dir) {
+      int neighbour = geometry.nbr(defect.stab, dir);
+      if (neighbour >= 0 && taken[defect.round][neighbour]) return true;
+    }
+  }
+  return false;
+}
+
+// Hundreds of isolated defects, up to the defect limit (R2-3)
+bool test_isolated_many(const Options& options) {
+  uint64_t seed = seed_of(options, 19);
+  EngineBench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+
+  // Lattice capacity of an open A window, odd rounds 1 to 3D-2
+  int per_round = static_cast<int>(isolated_lattice(geometry).size());
+  int fit = per_round * ((3 * d - 1) / 2);
+  int limit = std::min(fit, CQ_MAX_DEFECTS);
+
+  struct Shape {
+    const char* kind;
+    int count, first_round, ws, wt;
+  };
+  const Shape shapes[] = {
+      {"isolated", 342, 2 * d / 3, 2, 2},
+      {"isolated", 384, d, 2, 2},
+      {"isolated odd", 343, d + 1, 1, 1},
+      {"isolated", 342, d - 3, 1, 4},
+      {"isolated near limit", limit - 4, 1, 2, 2},
+      {"isolated at limit", limit, 1, 2, 2},
+      {"isolated at limit", limit, 1, 4, 1},
+  };
+  int most = 0;
+  for (const Shape& shape : shapes) {
+    int count = std::min(shape.count, limit);
+    int rounds_used = (count + per_round - 1) / per_round;
+    int first = std::max(1, std::min(shape.first_round, 3 * d - 2 - 2 * (rounds_used - 1)));
+    cq::WindowDesc desc = a_window(d, false, d, d, false, shape.ws, shape.wt);
+    std::vector<cq::Defect> defects = isolated_defects(geometry, first, count);
+    if (adjacent_pair(geometry, defects) || defects.back().round >= desc.rounds) {
+      bench.fail(std::string("testbench: the ") + shape.kind + " pattern is not isolated inside the window");
+      return false;
+    }
+    bench.add(shape.kind, desc, defects);
+    const cq::WindowResult& expect = bench.last_expect();
+    if (expect.reason != 0) {
+      bench.fail(std::string("model: ") + shape.kind + " window of " + std::to_string(count) + " defects is invalid");
+    }
+    most = std::max(most, count);
+  }
+  std::printf("  isolated_many: %d isolated defects per round, up to %d in one window\n", per_round, most);
+  if (d == 17 && (most < 342 || limit < CQ_MAX_DEFECTS - 8)) bench.fail("testbench: fewer isolated defects than planned");
+  return finish_test(bench, "isolated_many", 0.8);
+}
+
 struct TestEntry {
   std::string name;
   bool (*function)(const Options&);
@@ -695,6 +785,7 @@ const std::vector<TestEntry>& tests() {
   static const std::vector<TestEntry> list = {
       {"stream", test_stream}, {"random", test_random}, {"seams", test_seams},
       {"shapes", test_shapes}, {"limits", test_limits}, {"tags", test_tags},
+      {"isolated_many", test_isolated_many},
   };
   return list;
 }

@@ -124,6 +124,10 @@ class Bench {
   bool probe_available() const { return probe_available_; }
   void summary(const std::string& name) const;
   uint64_t core_latency(const std::string& name) const;  // worst A_k ready to core status beat
+  void prepare() { compute_expected(); }
+  const std::vector<cq::SegmentOut>& expected_segments() const { return expected_; }
+  const std::vector<cq::WindowLog>& window_log() const { return log_; }
+  const std::vector<std::vector<uint32_t>>& received_segments() const { return received_; }
   void set_expected_errors_mask(uint32_t mask) { errors_ignore_ = mask; }
   void clear_expected_errors() { expected_errors_ = 0; }
 

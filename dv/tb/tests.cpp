@@ -835,6 +835,369 @@ bool test_mixed(const Options& options) {
   return finish(bench, "mixed", 200ull * 1000 * 1000);
 }
 
+// ============================================================================
+// Invalid segments and registers
+// ============================================================================
+std::string hex_word(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof(text), "0x%08x", value);
+  return text;
+}
+
+// Measurement errors on every other round from first, two detectors each,
+// until count detectors are placed or the rounds run out
+int dense_rounds(Pattern& pattern, int num_stabs, int first, int last, int count, int stab_offset) {
+  int placed = 0;
+  for (int r = first; r + 1 <= last && placed + 2 <= count; r += 2) {
+    for (int k = 0; k < num_stabs && placed + 2 <= count; ++k) {
+      pattern.flip_meas(r, (k + stab_offset) % num_stabs);
+      placed += 2;
+    }
+  }
+  return placed;
+}
+
+// Neighbour rule on the received status words alone: a seam carries exactly
+// the neighbour reason when A_k or A_(k+1) of its own experiment is invalid,
+// and no window ever carries it otherwise. Returns the neighbour segments seen.
+int check_neighbour_rule(Bench& bench) {
+  std::vector<std::vector<uint32_t>> experiments(1);
+  int neighbours = 0;
+  for (const std::vector<uint32_t>& words : bench.received_segments()) {
+    uint32_t status = words.back();
+    int index = static_cast<int>(status & CQ_FRAME_INDEX_MASK);
+    if (index != static_cast<int>(experiments.back().size())) {
+      bench.fail("status " + hex_word(status) + ": segment index " + std::to_string(index) + ", expected " +
+                 std::to_string(experiments.back().size()));
+      return neighbours;
+    }
+    experiments.back().push_back(status);
+    if (status & CQ_FRAME_LAST_MASK) experiments.emplace_back();
+  }
+  experiments.pop_back();  // open or empty
+
+  auto invalid = [](uint32_t status) { return (status & CQ_FRAME_VALID_MASK) == 0; };
+  auto reasons = [](uint32_t status) { return (status & CQ_FRAME_REASON_MASK) >> CQ_FRAME_REASON_SHIFT; };
+  for (size_t e = 0; e < experiments.size(); ++e) {
+    const std::vector<uint32_t>& statuses = experiments[e];
+    for (size_t n = 0; n < statuses.size(); ++n) {
+      uint32_t status = statuses[n];
+      bool seam = n % 2 == 1;
+      std::string where = "experiment " + std::to_string(e) + " segment " + std::to_string(n) + " status " +
+                          hex_word(status);
+      if (seam != ((status & CQ_FRAME_SEAM_MASK) != 0)) bench.fail(where + ": seam bit wrong");
+      bool neighbour_expected = seam && (invalid(statuses[n - 1]) || (n + 1 < statuses.size() && invalid(statuses[n + 1])));
+      if (neighbour_expected) {
+        ++neighbours;
+        if (reasons(status) != CQ_REASON_NEIGHBOUR) bench.fail(where + ": neighbour reason alone expected");
+      } else if (reasons(status) & CQ_REASON_NEIGHBOUR) {
+        bench.fail(where + ": neighbour reason without an invalid A window of the same experiment");
+      }
+    }
+  }
+  return neighbours;
+}
+
+// Reasons of every received segment, one line per experiment
+void print_reasons(const Bench& bench, const std::string& name) {
+  std::string line;
+  int experiment = 0;
+  for (const std::vector<uint32_t>& words : bench.received_segments()) {
+    uint32_t status = words.back();
+    line += " " + std::to_string((status & CQ_FRAME_REASON_MASK) >> CQ_FRAME_REASON_SHIFT);
+    if (status & CQ_FRAME_LAST_MASK) {
+      std::printf("  %s: experiment %d reasons by segment:%s\n", name.c_str(), experiment, line.c_str());
+      line.clear();
+      ++experiment;
+    }
+  }
+}
+
+// Windows of the model log with the given reason bits
+int logged_windows(const Bench& bench, uint8_t reason) {
+  int count = 0;
+  for (const cq::WindowLog& window : bench.window_log()) count += (window.result.reason & reason) != 0;
+  return count;
+}
+
+// Overflow in the last A window of one experiment and in A_0 of the next, the
+// output stalled across both boundaries (DR-08)
+bool test_overflow_boundary(const Options& options) {
+  uint64_t seed = seed_of(options, 201);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  int stabs = geometry.num_stabs;
+  double p = rate(options.p, 0.002), q = rate(options.q, 0.002);
+  int fill = 3 * CQ_MAX_DEFECTS / 4;
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Random, 0.8);
+
+  // Each pair of dense segments lies under the bank limit and over the window limit
+  struct Plan {
+    int rounds;
+    int dense[2];
+    int overflow_k;
+    int interval;
+  };
+  // Experiment 2 is paced, so that experiment 1 has left the ring before its
+  // stall and experiment 3 finds the slots for its A_0
+  const Plan plans[] = {
+      {5 * d + 2, {4, 5}, 2, 0},       // last A window with a two-round seam above
+      {3 * d + 4, {0, 1}, 0, 0},       // A_0
+      {4 * d + 3, {3, 4}, 2, kPaced},  // last A window closed in its core
+      {2 * d, {0, 1}, 0, 0},           // A_0 of a two-segment experiment
+      {3 * d + 1, {-1, -1}, -1, 0},
+  };
+  const int experiments = static_cast<int>(sizeof(plans) / sizeof(plans[0]));
+  std::vector<int> first_beat;
+  for (int e = 0; e < experiments; ++e) {
+    const Plan& plan = plans[e];
+    Pattern pattern(geometry, plan.rounds);
+    cq::Rng noise(seed * 100 + e);
+    if (plan.overflow_k < 0) {
+      pattern.noise(noise, rate(options.p, 0.01), rate(options.q, 0.01));
+    } else {
+      pattern.noise(noise, p, q);
+    }
+    // The second dense segment holds just enough to pass the limit, which
+    // keeps the next window light
+    int count = fill;
+    for (int segment : plan.dense) {
+      if (segment < 0) continue;
+      int first = segment * d;
+      int last = std::min(plan.rounds - 1, first + d - 1);
+      dense_rounds(pattern, stabs, first, last, count, 7 * e);
+      count = CQ_MAX_DEFECTS - fill + CQ_MAX_DEFECTS / 8;
+    }
+    first_beat.push_back(bench.planned_beats());
+    bench.add_experiment(pattern.build(geometry), 2, 2, plan.interval);
+  }
+
+  // Output stalls from inside the last segments of experiments 0 and 2 until
+  // long after the next experiment's A_0 is done. A stall starts once every
+  // earlier experiment has left the ring, so the next A_0 finds its slots.
+  uint64_t hold = 20000 + 4000ull * d;
+  std::vector<uint64_t> stall_end(experiments, 0);
+  for (int e : {0, 2}) {
+    for (int beat = first_beat[e] + plans[e].rounds - 2 * d; beat < first_beat[e + 1]; ++beat) {
+      bench.at_accept(beat, [&bench, &stall_end, hold, e]() {
+        int earlier = 0;
+        for (const cq::SegmentOut& segment : bench.expected_segments()) earlier += segment.experiment < e;
+        if (stall_end[e] != 0 || bench.segments_received() < earlier) return;
+        stall_end[e] = bench.cycle() + hold;
+        bench.stall_output_until(stall_end[e]);
+      });
+    }
+
+    // The next A_0 must have all its rounds in while the output is stalled
+    int next_ready = first_beat[e + 1] + std::min(plans[e + 1].rounds, 2 * d) - 1;
+    bench.at_accept(next_ready, [&bench, &stall_end, e]() {
+      if (bench.cycle() >= stall_end[e]) {
+        bench.fail("testbench plan: A_0 of experiment " + std::to_string(e + 1) + " became ready outside the stall");
+      }
+    });
+  }
+
+  // The plan must give exactly the overflow reason where intended
+  bench.prepare();
+  for (int e = 0; e < experiments; ++e) {
+    if (plans[e].overflow_k < 0) continue;
+    bool found = false;
+    for (const cq::WindowLog& window : bench.window_log()) {
+      if (window.experiment != e || window.is_b || window.k != plans[e].overflow_k) continue;
+      found = true;
+      if (window.result.reason != cq::R_OVERFLOW) {
+        bench.fail("testbench plan: A_" + std::to_string(window.k) + " of experiment " + std::to_string(e) +
+                   " has reasons " + std::to_string(window.result.reason) + " instead of overflow alone (" +
+                   std::to_string(window.defects.size()) + " defects, limit " + std::to_string(CQ_MAX_DEFECTS) + ")");
+      }
+    }
+    if (!found) bench.fail("testbench plan: no A_" + std::to_string(plans[e].overflow_k) + " in experiment " + std::to_string(e));
+  }
+  if (logged_windows(bench, cq::R_BANK) != 0) bench.fail("testbench plan: a dense segment is over the bank limit");
+  if (bench.failed()) return false;
+
+  bool pass = finish(bench, "overflow_boundary", 40ull * 1000 * 1000);
+  int neighbours = check_neighbour_rule(bench);
+  print_reasons(bench, "overflow_boundary");
+  if (neighbours < 5) bench.fail("only " + std::to_string(neighbours) + " neighbour segments, 5 planned");
+  if (bench.stall_cycles() == 0) bench.fail("the output stalls never held s_syn_tready low");
+  return pass && !bench.failed();
+}
+
+// Register values expected after reset
+void expect_reset_values(Bench& bench, const std::string& when) {
+  const struct {
+    uint32_t addr, value;
+    const char* name;
+  } registers[] = {
+      {CQ_REG_ID, CQ_ID_RESET, "ID"},
+      {CQ_REG_PARAMS, CQ_PARAMS_VALUE(CQ_D, CQ_NUM_ENGINES, CQ_RING_SLOTS, CQ_MAX_DEFECTS, CQ_CHECK_TYPE), "PARAMS"},
+      {CQ_REG_CTRL, CQ_CTRL_RESET, "CTRL"},
+      {CQ_REG_WEIGHTS, CQ_WEIGHTS_RESET, "WEIGHTS"},
+      {CQ_REG_STATUS, CQ_STATUS_RESET, "STATUS"},
+      {CQ_REG_ERRORS, CQ_ERRORS_RESET, "ERRORS"},
+      {CQ_REG_IRQ_ENABLE, CQ_IRQ_ENABLE_RESET, "IRQ_ENABLE"},
+      {CQ_REG_CNT_CLEAR, 0, "CNT_CLEAR"},
+      {CQ_REG_CNT_SEGMENTS, CQ_CNT_RESET, "CNT_SEGMENTS"},
+      {CQ_REG_CNT_INVALID, CQ_CNT_RESET, "CNT_INVALID"},
+      {CQ_REG_CNT_OVERFLOW, CQ_CNT_RESET, "CNT_OVERFLOW"},
+      {CQ_REG_CNT_STALL, CQ_CNT_RESET, "CNT_STALL"},
+      {CQ_REG_PEAK_WAITING, CQ_PEAK_WAITING_RESET, "PEAK_WAITING"},
+  };
+  for (const auto& reg : registers) bench.apb_expect(reg.addr, 0xffffffffu, reg.value, std::string(reg.name) + " " + when);
+  bench.run_apb(2000);
+}
+
+// irq a few cycles after IRQ_ENABLE is written
+bool irq_with_enable(Bench& bench, uint32_t enable) {
+  bench.apb_write(CQ_REG_IRQ_ENABLE, enable);
+  bench.run_apb();
+  bench.step();
+  bench.step();
+  return bench.irq();
+}
+
+// Counters against the model, reset values, weight checks, W1C and irq
+bool test_registers(const Options& options) {
+  uint64_t seed = seed_of(options, 211);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  int stabs = geometry.num_stabs;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  uint64_t tag_pass = 3ull * d * stabs + 500;
+  bench.reset(5);
+
+  // Reset values, STATUS once the engines have written their tags
+  bench.apb_read(CQ_REG_STATUS, [](uint32_t data, bool) {
+    std::printf("  registers: STATUS %s in the first access after reset\n", hex_word(data).c_str());
+  });
+  bench.run_apb();
+  bench.run_cycles(tag_pass);
+  expect_reset_values(bench, "after reset");
+
+  // Weights outside 1 to 4 in either field answer pslverr and change nothing
+  const uint32_t weights = CQ_WEIGHTS_VALUE(3, 1);
+  bench.apb_write(CQ_REG_WEIGHTS, weights);
+  bench.apb_expect(CQ_REG_WEIGHTS, 0xffffffffu, weights, "WEIGHTS after a write of 3/1");
+  for (uint32_t bad : {0u, 5u, 7u}) {
+    bench.apb_write(CQ_REG_WEIGHTS, CQ_WEIGHTS_VALUE(bad, 2), 1);
+    bench.apb_write(CQ_REG_WEIGHTS, CQ_WEIGHTS_VALUE(4, bad), 1);
+    bench.apb_write(CQ_REG_WEIGHTS, CQ_WEIGHTS_VALUE(bad, bad), 1);
+    bench.apb_expect(CQ_REG_WEIGHTS, 0xffffffffu, weights, "WEIGHTS after a write with weight " + std::to_string(bad));
+  }
+  bench.apb_write(CQ_REG_IRQ_ENABLE, CQ_ERR_ALL_MASK);
+  bench.apb_expect(CQ_REG_IRQ_ENABLE, CQ_ERR_ALL_MASK, CQ_ERR_ALL_MASK, "IRQ_ENABLE after a write of 0xf");
+  bench.apb_write(CQ_REG_IRQ_ENABLE, 0);
+  bench.apb_expect(CQ_REG_IRQ_ENABLE, 0xffffffffu, 0, "IRQ_ENABLE after a write of 0");
+  bench.run_apb();
+
+  // Mixed run at the weights above: valid, overflow with neighbours, bank,
+  // protocol, and a long output stall
+  bench.set_plan_weights(3, 1);
+  bench.set_ready(ReadyMode::Random, 0.7);
+  int fill = 3 * CQ_MAX_DEFECTS / 4;
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 2 * d + 3, p, q, seed * 100), 3, 1, 0);
+  Pattern overflow(geometry, 3 * d + 4);
+  dense_rounds(overflow, stabs, 0, d - 1, fill, 0);
+  dense_rounds(overflow, stabs, d, 2 * d - 1, fill, 5);
+  int overflow_first = bench.planned_beats();
+  bench.add_experiment(overflow.build(geometry), 3, 1, 0);
+  Pattern bank(geometry, 2 * d + 1);
+  dense_rounds(bank, stabs, 0, d - 1, CQ_MAX_DEFECTS + 8, 3);
+  bench.add_experiment(bank.build(geometry), 3, 1, 0);
+  cq::NoisyExperiment protocol = cq::make_noisy_experiment(geometry, d + 3, p, q, seed * 100 + 1);
+  protocol.beats.back().tlast = false;
+  bench.add_experiment(protocol, 3, 1, 0);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 4 * d, p, q, seed * 100 + 2), 3, 1, 0);
+  uint64_t hold = 20000 + 2000ull * d;
+  bench.at_accept(overflow_first, [&bench, hold]() { bench.stall_output_until(bench.cycle() + hold); });
+
+  // Counts from the model
+  bench.prepare();
+  uint32_t segments = 0, invalid = 0, neighbour = 0;
+  for (const cq::SegmentOut& segment : bench.expected_segments()) {
+    ++segments;
+    invalid += segment.reason != 0;
+    neighbour += (segment.reason & cq::R_NEIGHBOUR) != 0;
+  }
+  uint32_t overflowed = static_cast<uint32_t>(logged_windows(bench, cq::R_OVERFLOW));
+  int banked = logged_windows(bench, cq::R_BANK), protocol_windows = logged_windows(bench, cq::R_PROTOCOL);
+  std::printf("  registers: model gives %u segments, %u invalid, %u neighbour, %u windows overflowed, %d bank, %d protocol\n",
+              segments, invalid, neighbour, overflowed, banked, protocol_windows);
+  if (invalid == segments || overflowed == 0 || neighbour == 0 || banked == 0 || protocol_windows == 0) {
+    bench.fail("testbench plan: the mixed run lacks a valid, overflowed, neighbour, bank or protocol segment");
+    return false;
+  }
+
+  bool pass = finish(bench, "registers", 40ull * 1000 * 1000);
+  bench.apb_expect(CQ_REG_CNT_SEGMENTS, 0xffffffffu, segments, "CNT_SEGMENTS against the model");
+  bench.apb_expect(CQ_REG_CNT_INVALID, 0xffffffffu, invalid, "CNT_INVALID against the model");
+  bench.apb_expect(CQ_REG_CNT_OVERFLOW, 0xffffffffu, overflowed, "CNT_OVERFLOW against the model");
+  uint64_t stalls = bench.stall_cycles();
+  bench.apb_expect(CQ_REG_CNT_STALL, 0xffffffffu, static_cast<uint32_t>(stalls), "CNT_STALL against the harness");
+  const uint32_t all_errors = CQ_ERR_OVERFLOW_MASK | CQ_ERR_BANK_MASK | CQ_ERR_PROTOCOL_MASK;
+  bench.apb_expect(CQ_REG_ERRORS, 0xffffffffu, all_errors, "ERRORS after the mixed run");
+  bench.apb_read(CQ_REG_PEAK_WAITING, [](uint32_t data, bool) {
+    std::printf("  registers: PEAK_WAITING %u after the mixed run\n", data);
+  });
+  bench.run_apb();
+  std::printf("  registers: %llu stall cycles\n", static_cast<unsigned long long>(stalls));
+  if (stalls == 0) bench.fail("the output stall never held s_syn_tready low");
+  if (check_neighbour_rule(bench) == 0) bench.fail("no neighbour segment received");
+
+  // irq for each error source alone, then masked
+  for (int bit = 0; bit < 4; ++bit) {
+    bool expect = ((all_errors >> bit) & 1) != 0;
+    if (irq_with_enable(bench, 1u << bit) != expect) {
+      bench.fail("irq " + std::string(expect ? "low" : "high") + " with IRQ_ENABLE bit " + std::to_string(bit) +
+                 " alone and ERRORS " + hex_word(all_errors));
+    }
+  }
+  if (irq_with_enable(bench, 0)) bench.fail("irq high with IRQ_ENABLE clear");
+  if (!irq_with_enable(bench, CQ_ERR_ALL_MASK)) bench.fail("irq low with every enable set");
+
+  // ERRORS is write one to clear, bit by bit
+  bench.apb_write(CQ_REG_ERRORS, 0);
+  bench.apb_expect(CQ_REG_ERRORS, 0xffffffffu, all_errors, "ERRORS after a write of 0");
+  uint32_t left = all_errors;
+  for (uint32_t bit : {CQ_ERR_BANK_MASK, CQ_ERR_INTERNAL_MASK, CQ_ERR_OVERFLOW_MASK, CQ_ERR_PROTOCOL_MASK}) {
+    bench.apb_write(CQ_REG_ERRORS, bit);
+    left &= ~bit;
+    bench.apb_expect(CQ_REG_ERRORS, 0xffffffffu, left, "ERRORS after a write of " + hex_word(bit));
+    bench.run_apb();
+    if (irq_with_enable(bench, bit)) bench.fail("irq high from ERRORS bit " + hex_word(bit) + " after its clear");
+    bool expect = left != 0;
+    if (irq_with_enable(bench, CQ_ERR_ALL_MASK) != expect) {
+      bench.fail("irq " + std::string(expect ? "low" : "high") + " with ERRORS " + hex_word(left) + " and every enable set");
+    }
+  }
+
+  // Every register back to its reset value after a reset in a busy state
+  cq::NoisyExperiment closing = cq::make_noisy_experiment(geometry, 1, p, q, seed * 100 + 3);
+  closing.beats.back().tlast = false;
+  bench.add_experiment(closing, 3, 1, 0);
+  bench.run(1000000);
+  bench.apb_write(CQ_REG_IRQ_ENABLE, CQ_ERR_PROTOCOL_MASK | CQ_ERR_OVERFLOW_MASK);
+  bench.apb_write(CQ_REG_WEIGHTS, CQ_WEIGHTS_VALUE(4, 3));
+  bench.apb_write(CQ_REG_CTRL, 0);
+  bench.run_apb();
+  bench.step();
+  if (!bench.irq()) bench.fail("irq low with ERRORS.protocol and its enable set before the reset");
+  bench.reset(4);
+  bench.step();
+  if (bench.irq()) bench.fail("irq high after reset");
+  bench.run_cycles(tag_pass);
+  expect_reset_values(bench, "after a reset with counters, errors and enables set");
+
+  // Traffic resumes at the reset weights
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 2 * d + 1, p, q, seed * 100 + 4), 2, 2, 0);
+  pass &= finish(bench, "registers after reset", 10ull * 1000 * 1000);
+  return pass && !bench.failed();
+}
+
 }  // namespace
 
 // ============================================================================
@@ -867,6 +1230,8 @@ void register_tests() {
   tests.push_back({"mixed", test_mixed, "default"});
   tests.push_back({"seq_wrap", test_seq_wrap, "long"});
   tests.push_back({"cases", test_cases, "default"});
+  tests.push_back({"overflow_boundary", test_overflow_boundary, "limits"});
+  tests.push_back({"registers", test_registers, "limits"});
 }
 
 bool starts_with(const std::string& text, const std::string& prefix) {
