@@ -2,15 +2,8 @@
 # ============================================================================
 # draw.py : draws mutant lines and their faults
 # ============================================================================
-"""Draw one-line RTL faults into dv/mutants/mutants.tsv.
-
-The lines are drawn with shuf from every shipped RTL unit, half of them in
-control logic and half in the datapath, and each line's fault is picked with
-shuf from the fixed operator list. Both shuf calls read a random source that
-this script makes from the seed, so a draw is reproducible. A first draw
-refuses to overwrite a table. A later draw (--add) only appends rows, on
-lines that no row holds yet.
-"""
+"""The random source of both shuf calls is made from the seed, so a draw can be
+repeated. A later draw (--add) only appends rows, on lines no row holds yet."""
 
 import argparse
 import concurrent.futures

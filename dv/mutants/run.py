@@ -2,14 +2,9 @@
 # ============================================================================
 # run.py : runs every mutant of the table against its test
 # ============================================================================
-"""Apply each row of dv/mutants/mutants.tsv to a copy of rtl/ and run its test.
-
-A row is killed when a test that passes on the unchanged RTL fails on the
-copy, whether by a mismatch, the testbench's cycle watchdog, a bound
-assertion or a crash of the simulation. A build error and a wall-clock
-time-out are no kill. The exit status is non-zero when a row survives
-without a waiver, cannot be judged, does not build or has lost its line.
-"""
+"""A row is killed when a test that passes on the unchanged RTL fails on the
+copy, by a mismatch, the cycle watchdog, a bound assertion or a crash. A build
+error and a wall-clock time-out are no kill."""
 
 import argparse
 import concurrent.futures
@@ -19,6 +14,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
@@ -116,31 +112,53 @@ def build(copy_dir, kind, config, vflags, timeout):
     return True, ""
 
 
-def run(copy_dir, kind, config, test, run_flags, timeout, log_name):
-    """(status, tests, reason): status is done, crashed or timeout."""
+def run(copy_dir, kind, config, test, run_flags, timeout, log_name, stop_on=None):
+    """(status, tests, reasons, reason): status is done, crashed, stopped or timeout.
+
+    With stop_on, the run ends at the first of those tests that fails, since
+    that failure already decides the row."""
     command = [binary_of(copy_dir, kind, config)] + shlex.split(run_flags) + ["+test=" + test]
     log_path = os.path.join(copy_dir, log_name)
-    with open(log_path, "w") as log:
-        try:
-            result = subprocess.run(command, cwd=copy_dir, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            code = None
-    with open(log_path, errors="replace") as log:
-        text = log.read().splitlines()
     tests = {}
     reasons = {}
     current = []
-    for line in text:
-        match = RESULT_LINE.match(line)
-        if match:
-            tests[match.group(2)] = match.group(1)
-            reasons[match.group(2)] = next((r for r in current if r), "")
-            current = []
-        else:
-            found = REASON_LINE.search(line)
-            current.append(found.group(1).strip()[:160] if found else "")
-    if code is None:
+    text = []
+    state = {"timeout": False}
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(
+            command, cwd=copy_dir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, errors="replace"
+        )
+
+        def expire():
+            state["timeout"] = True
+            process.kill()
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        stopped = False
+        try:
+            for line in process.stdout:
+                log.write(line)
+                line = line.rstrip("\n")
+                text.append(line)
+                match = RESULT_LINE.match(line)
+                if match:
+                    tests[match.group(2)] = match.group(1)
+                    reasons[match.group(2)] = next((r for r in current if r), "")
+                    current = []
+                    if stop_on is not None and match.group(1) == "FAIL" and match.group(2) in stop_on:
+                        stopped = True
+                        process.kill()
+                        break
+                else:
+                    found = REASON_LINE.search(line)
+                    current.append(found.group(1).strip()[:160] if found else "")
+            code = process.wait()
+        finally:
+            timer.cancel()
+    if stopped:
+        return "stopped", tests, reasons, ""
+    if state["timeout"]:
         return "timeout", tests, reasons, "wall-clock time-out after %d s" % timeout
     closed = any(CLOSING_LINE.match(line) for line in text)
     if not closed or code not in (0, 1):
@@ -153,8 +171,9 @@ def run(copy_dir, kind, config, test, run_flags, timeout, log_name):
 # Baseline
 # ============================================================================
 def baseline(tests_needed, run_flags, vflags, args):
-    # The few baseline builds keep the parallel compile of dv/Makefile
-    """Per test name, the tests that pass on the unchanged RTL, or an error."""
+    """Per test name, the tests that pass on the unchanged RTL, or an error.
+
+    The few baseline builds keep the parallel compile of dv/Makefile."""
     copy_dir = os.path.join(WORK, "baseline")
     prepare(copy_dir)
     configs = sorted({split_test(name)[:2] for name in tests_needed})
@@ -204,25 +223,30 @@ def mutate(row, run_flags, vflags, passing, args):
 
     # Build
     kind, config, test = split_test(row["test"])
-    good, note = passing[row["test"]]
-    if good is None:
-        result.update(status="no baseline", detail=note)
-        return finish(result, begin)
     ok, message = build(copy_dir, kind, config, vflags, args.build_timeout)
     if not ok:
         result.update(status="does not build", detail=message)
         return finish(result, begin)
+    good, note = passing.result()[row["test"]]
+    if good is None:
+        result.update(status="no baseline", detail=note)
+        return finish(result, begin)
 
-    # Run
-    status, tests, reasons, reason = run(copy_dir, kind, config, test, run_flags, args.timeout, "run.log")
-    if status == "timeout":
+    # Run; a failure seen before a time-out still kills
+    status, tests, reasons, reason = run(copy_dir, kind, config, test, run_flags, args.timeout, "run.log", good)
+    if status in ("timeout", "stopped"):
+        failed = sorted(name for name in good if tests.get(name) == "FAIL")
+    else:
+        failed = sorted(name for name in good if tests.get(name) != "PASS")
+    if status == "timeout" and not failed:
         result.update(status="timeout", detail=reason)
         return finish(result, begin)
-    failed = sorted(name for name in good if tests.get(name) != "PASS")
     if failed:
         first = failed[0]
         why = reasons.get(first) or ("not reached, " + reason if status == "crashed" else "")
         names = first if len(failed) == 1 else "%s and %d more" % (first, len(failed) - 1)
+        if status == "timeout":
+            names += " (later tests cut by the wall-clock time-out)"
         result.update(status="killed", detail="%s%s" % (names, ": " + why if why else ""))
     elif status == "crashed":
         result.update(status="killed", detail="simulation crashed, " + reason)
@@ -312,6 +336,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=180, help="wall-clock seconds of one test run")
     parser.add_argument("--build-timeout", type=int, default=900, help="wall-clock seconds of one build")
     parser.add_argument("--keep", action="store_true", help="keep the build folders of the mutants")
+    parser.add_argument("--results", default=os.path.join(WORK, "results.txt"))
     args = parser.parse_args()
 
     begin = time.time()
@@ -337,15 +362,18 @@ def main():
     vflags = re.sub(r"--build-jobs\s+\d+", "--build-jobs 1", make_variable("VFLAGS"))
     os.makedirs(WORK, exist_ok=True)
 
-    passing = baseline({row["test"] for row in rows}, run_flags, make_variable("VFLAGS"), args)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(mutate, row, run_flags, vflags, passing, args) for row in rows]
-        results = []
-        for future in futures:
-            result = future.result()
-            print("  %s %s %s" % (result["id"], result["status"], result["detail"]), flush=True)
-            results.append(result)
-    ok = report(results, passing, time.time() - begin, os.path.join(WORK, "results.txt"))
+    # The baseline builds beside the first mutants and is waited for before judging
+    with concurrent.futures.ThreadPoolExecutor(max_workers=1) as single:
+        passing = single.submit(baseline, {row["test"] for row in rows}, run_flags, make_variable("VFLAGS"), args)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            futures = [pool.submit(mutate, row, run_flags, vflags, passing, args) for row in rows]
+            results = []
+            for future in futures:
+                result = future.result()
+                print("  %s %s %s" % (result["id"], result["status"], result["detail"]), flush=True)
+                results.append(result)
+        passing = passing.result()
+    ok = report(results, passing, time.time() - begin, args.results)
     return 0 if ok else 1
 
 
