@@ -121,8 +121,10 @@ Offset Name          Type  Reset        Fields
 bit. Counters are 32 bits and wrap. An error event in the same cycle as a
 write of one to its ERRORS bit leaves the bit set. A write to CNT_CLEAR
 clears PEAK_WAITING too, and a counter event in the same cycle as that write
-is not counted. A read of CNT_CLEAR returns 0. STATUS shows the busy bits of the first four engines, and
-PARAMS reports the ring slot count in four bits.
+is not counted. A read of CNT_CLEAR returns 0. STATUS shows the busy bits of the first four engines and the ring
+occupancy in four bits, and PARAMS reports the ring slot count in four
+bits. In a build with 16 slots, PARAMS reads 0 in that field and STATUS
+reads 0 when the ring is full.
 
 The weights are latched at the first round of each experiment, so a weight
 write during an experiment takes effect at the next one. Clearing the enable

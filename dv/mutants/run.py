@@ -4,7 +4,9 @@
 # ============================================================================
 """A row is killed when a test that passes on the unchanged RTL fails on the
 copy, by a mismatch, the cycle watchdog, a bound assertion or a crash. A build
-error and a wall-clock time-out are no kill."""
+error and a wall-clock time-out are no kill. The test column may name several
+runs joined by + (top_d5z_all+top_d5x_all); any one of them kills the row, each
+judged against its own baseline, and they run in table order."""
 
 import argparse
 import concurrent.futures
@@ -53,6 +55,14 @@ def read_table(path):
     if not rows:
         raise SystemExit("error: %s holds no rows" % path)
     return rows
+
+
+def tests_of(row):
+    """The tests of a row, in table order; several are joined by +."""
+    names = row["test"].split("+")
+    if any(not name for name in names):
+        raise SystemExit("error: row %s: empty test in %s" % (row["id"], row["test"]))
+    return names
 
 
 def split_test(name):
@@ -221,40 +231,57 @@ def mutate(row, run_flags, vflags, passing, args):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
 
-    # Build
-    kind, config, test = split_test(row["test"])
+    # Build and run each test; the first that kills decides the row
+    verdicts = []
+    for name in tests_of(row):
+        verdict = judge(copy_dir, name, run_flags, vflags, passing, args)
+        verdicts.append((name, verdict))
+        if verdict[0] == "killed":
+            break
+    killed = [(name, v) for name, v in verdicts if v[0] == "killed"]
+    several = "+" in row["test"]
+    if killed:
+        name, (status, detail) = killed[0]
+        result.update(status=status, detail=(name + ": " + detail) if several else detail)
+    else:
+        # A row survives only when every test ran to its end
+        order = ("does not build", "no baseline", "timeout", "survived")
+        status = min((v[0] for _, v in verdicts), key=order.index)
+        details = [(name + ": " + v[1]) if several else v[1] for name, v in verdicts if v[0] == status]
+        result.update(status=status, detail="; ".join(details))
+    if not args.keep:
+        shutil.rmtree(os.path.join(copy_dir, "dv"), ignore_errors=True)
+    return finish(result, begin)
+
+
+def judge(copy_dir, name, run_flags, vflags, passing, args):
+    """(status, detail) of one test of a row on the mutated copy."""
+    kind, config, test = split_test(name)
     ok, message = build(copy_dir, kind, config, vflags, args.build_timeout)
     if not ok:
-        result.update(status="does not build", detail=message)
-        return finish(result, begin)
-    good, note = passing.result()[row["test"]]
+        return "does not build", message
+    good, note = passing.result()[name]
     if good is None:
-        result.update(status="no baseline", detail=note)
-        return finish(result, begin)
+        return "no baseline", note
 
     # Run; a failure seen before a time-out still kills
-    status, tests, reasons, reason = run(copy_dir, kind, config, test, run_flags, args.timeout, "run.log", good)
+    status, tests, reasons, reason = run(copy_dir, kind, config, test, run_flags, args.timeout, name + ".log", good)
     if status in ("timeout", "stopped"):
-        failed = sorted(name for name in good if tests.get(name) == "FAIL")
+        failed = sorted(test_name for test_name in good if tests.get(test_name) == "FAIL")
     else:
-        failed = sorted(name for name in good if tests.get(name) != "PASS")
+        failed = sorted(test_name for test_name in good if tests.get(test_name) != "PASS")
     if status == "timeout" and not failed:
-        result.update(status="timeout", detail=reason)
-        return finish(result, begin)
+        return "timeout", reason
     if failed:
         first = failed[0]
         why = reasons.get(first) or ("not reached, " + reason if status == "crashed" else "")
         names = first if len(failed) == 1 else "%s and %d more" % (first, len(failed) - 1)
         if status == "timeout":
             names += " (later tests cut by the wall-clock time-out)"
-        result.update(status="killed", detail="%s%s" % (names, ": " + why if why else ""))
-    elif status == "crashed":
-        result.update(status="killed", detail="simulation crashed, " + reason)
-    else:
-        result.update(status="survived", detail="%d tests pass" % len(good))
-    if not args.keep:
-        shutil.rmtree(os.path.join(copy_dir, "dv"), ignore_errors=True)
-    return finish(result, begin)
+        return "killed", "%s%s" % (names, ": " + why if why else "")
+    if status == "crashed":
+        return "killed", "simulation crashed, " + reason
+    return "survived", "%d tests pass" % len(good)
 
 
 def finish(result, begin):
@@ -364,7 +391,8 @@ def main():
 
     # The baseline builds beside the first mutants and is waited for before judging
     with concurrent.futures.ThreadPoolExecutor(max_workers=1) as single:
-        passing = single.submit(baseline, {row["test"] for row in rows}, run_flags, make_variable("VFLAGS"), args)
+        needed = {name for row in rows for name in tests_of(row)}
+        passing = single.submit(baseline, needed, run_flags, make_variable("VFLAGS"), args)
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
             futures = [pool.submit(mutate, row, run_flags, vflags, passing, args) for row in rows]
             results = []

@@ -413,6 +413,63 @@ bool test_output_stall(const Options& options) {
   return pass;
 }
 
+// STATUS ring occupancy: full while a stalled output holds the ring, never
+// above the slot count, and with busy set whenever it is nonzero
+bool test_ring_status(const Options& options) {
+  uint64_t seed = seed_of(options, 231);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  const uint32_t slots = CQ_RING_SLOTS & (CQ_STATUS_RING_MASK >> CQ_STATUS_RING_SHIFT);
+  bench.reset(5);
+  int loops = options.rounds > 0 ? options.rounds : 3 * CQ_RING_SLOTS;
+  for (int e = 0; e < loops; ++e) {
+    bench.add_experiment(cq::make_noisy_experiment(geometry, 2 * d, p, q, seed * 100 + e), 2, 2, 0);
+  }
+  bench.set_ready(ReadyMode::Random, 0.9);
+
+  // Field bounds on every read
+  auto check = [&bench](uint32_t data, const std::string& when) {
+    uint32_t ring = (data & CQ_STATUS_RING_MASK) >> CQ_STATUS_RING_SHIFT;
+    if (ring > CQ_RING_SLOTS) {
+      bench.fail("STATUS ring occupancy " + std::to_string(ring) + " above " + std::to_string(CQ_RING_SLOTS) + " " + when);
+    }
+    if (ring != 0 && !(data & CQ_STATUS_BUSY_MASK)) {
+      bench.fail("STATUS busy clear with ring occupancy " + std::to_string(ring) + " " + when);
+    }
+    return ring;
+  };
+
+  // Output held from the first beat, sampled while held and after release
+  uint64_t release = 60000 + 4000ull * d;
+  bench.stall_output_until(release);
+  for (uint64_t t = 2000; t < 2 * release; t += 1500) {
+    bench.at_cycle(t, [&bench, check, t]() {
+      bench.apb_read(CQ_REG_STATUS, [check, t](uint32_t data, bool) {
+        check(data, "at cycle " + std::to_string(t));
+      });
+    });
+  }
+  uint64_t stalls_held = 0;
+  bool read_full = false;
+  bench.at_cycle(release - 1000, [&bench, check, slots, &stalls_held, &read_full]() {
+    stalls_held = bench.stall_cycles();
+    bench.apb_read(CQ_REG_STATUS, [&bench, check, slots, &read_full](uint32_t data, bool) {
+      uint32_t ring = check(data, "with the output held");
+      read_full = true;
+      if (ring != slots) {
+        bench.fail("STATUS ring occupancy " + std::to_string(ring) + " with the output held, expected " +
+                   std::to_string(slots));
+      }
+    });
+  });
+  bool pass = finish(bench, "ring_status", 40ull * 1000 * 1000);
+  if (stalls_held == 0) bench.fail("testbench plan: the held output never held s_syn_tready low");
+  if (!read_full) bench.fail("testbench plan: STATUS was not read with the output held");
+  return pass && !bench.failed();
+}
+
 // Segment densities that make the engines finish out of order (DR-01)
 bool test_out_of_order(const Options& options) {
   uint64_t seed = seed_of(options, 91);
@@ -1218,6 +1275,7 @@ void register_tests() {
   tests.push_back({"final_seams_after_reset", test_final_seams_after_reset, "default"});
   tests.push_back({"short_after_long", test_short_after_long, "default"});
   tests.push_back({"output_stall", test_output_stall, "default"});
+  tests.push_back({"ring_status", test_ring_status, "default"});
   tests.push_back({"out_of_order", test_out_of_order, "default"});
   tests.push_back({"lengths", test_lengths, "default"});
   tests.push_back({"reset_mid_traffic", test_reset_mid_traffic, "default"});
