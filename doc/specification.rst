@@ -587,8 +587,6 @@ p = q, Ws,Wt Defects A/B  Growth rounds Frontier visits Newly full    Cluster no
 ============ ============ ============= =============== ============= =============
 
 The engine scans one frontier node per cycle, spends two to six cycles per
-fused edge plus the parent walk, and peels in about three cycles per
-cluster node. A full A window at ``p = q = 1%`` takes about 7,600 cycles
-from descriptor to result. The largest A_k plus B_(k-1) chain measured over
-a 40-segment run at 1% is given in the README with the make target that
-measured it.
+fused edge plus the parent walk, and peels in about 3.6 cycles per cluster
+node. The largest A_k plus B_(k-1) chain over a 40-segment run at 1% is
+11,425 cycles (``make perf-throughput``), against the 30,000-cycle budget.
