@@ -125,7 +125,8 @@ or a step not yet built.
   out-of-order completion.
 - There is no separate test plan with cover points. The bound checkers'
   five cover properties are all hit.
-- `make ci` takes about 27 minutes on 8 cores under load, against the
-  30-minute aim, and `make test` alone about 8 minutes against 10.
+- `make ci` took 20 minutes on an 8-core machine, within the 30-minute
+  aim, of which `make test` took about 11 minutes against the 10-minute
+  aim for the first three targets.
 
 Tool versions and the tool that runs each step are in `tools/README.rst`.
