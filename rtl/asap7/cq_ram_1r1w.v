@@ -25,7 +25,6 @@ module cq_ram_1r1w #(
   // on every side, so a few large macros win over many small ones.
 
   localparam integer NUM_KINDS = 3;
-  localparam integer FLOP_BITS = 4096;
 
   function integer kind_depth;
     input integer kind;
@@ -63,28 +62,7 @@ module cq_ram_1r1w #(
     end
   endfunction
 
-  // cheapest tiling, or -1 for flops
-  function integer pick_kind;
-    input integer width;
-    input integer depth;
-    integer kind;
-    integer cost;
-    integer best;
-    begin
-      pick_kind = -1;
-      best      = 0;
-      if (width * depth >= FLOP_BITS) begin
-        for (kind = 0; kind < NUM_KINDS; kind = kind + 1) begin
-          cost = ((depth + kind_depth(kind) - 1) / kind_depth(kind)) *
-              ((width + kind_width(kind) - 1) / kind_width(kind)) * kind_footprint(kind);
-          if (pick_kind < 0 || cost < best) begin
-            pick_kind = kind;
-            best      = cost;
-          end
-        end
-      end
-    end
-  endfunction
+  `include "cq_ram_tiling.vh"
 
   localparam integer KIND = pick_kind(WIDTH, DEPTH);
 
