@@ -812,10 +812,6 @@ struct Measurement {
   std::function<bool(const PerfOptions&)> function;
 };
 
-bool starts_with(const std::string& text, const std::string& prefix) {
-  return text.compare(0, prefix.size(), prefix) == 0;
-}
-
 void usage() {
   std::printf("usage: targets [+test=NAME[,NAME]|all] [+seed=N] [+p=X] [+q=X] [+segments=N] [+patterns=N] "
               "[+watchdog=N] [+verbose] [+list]\n");
@@ -884,20 +880,5 @@ int main(int argc, char** argv) {
     return 1;
   }
 
-  std::printf("build D=%d CHECK_TYPE=%d NUM_ENGINES=%d MAX_DEFECTS=%d RING_SLOTS=%d\n", CQ_D, CQ_CHECK_TYPE,
-              CQ_NUM_ENGINES, CQ_MAX_DEFECTS, CQ_RING_SLOTS);
-  int passed = 0, failed = 0;
-  for (const Measurement* measurement : selected) {
-    auto begin = std::chrono::steady_clock::now();
-    std::printf("%s: start\n", measurement->name.c_str());
-    std::fflush(stdout);
-    bool ok = measurement->function(perf);
-    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    std::string seed = options.seed_given ? std::to_string(options.seed) : std::string("default");
-    std::printf("%s %s (seed %s, %.1f s)\n", ok ? "PASS" : "FAIL", measurement->name.c_str(), seed.c_str(), seconds);
-    std::fflush(stdout);
-    (ok ? passed : failed)++;
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return run_selected(selected, perf, options);
 }

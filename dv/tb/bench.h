@@ -3,7 +3,9 @@
 // ============================================================================
 #pragma once
 
+#include <chrono>
 #include <cstdint>
+#include <cstdio>
 #include <deque>
 #include <functional>
 #include <map>
@@ -237,3 +239,31 @@ struct TestEntry {
   std::string group;  // "default" runs in the default list
 };
 std::vector<TestEntry>& test_registry();
+
+// ----------------------------------------------------------------------------
+// Runner shared by the test and measurement programs
+// ----------------------------------------------------------------------------
+inline bool starts_with(const std::string& text, const std::string& prefix) {
+  return text.compare(0, prefix.size(), prefix) == 0;
+}
+
+// Runs each entry once with its PASS or FAIL line, then the closing count
+template <class Entry, class Argument>
+int run_selected(const std::vector<const Entry*>& selected, const Argument& argument, const Options& options) {
+  std::printf("build D=%d CHECK_TYPE=%d NUM_ENGINES=%d MAX_DEFECTS=%d RING_SLOTS=%d\n", CQ_D, CQ_CHECK_TYPE,
+              CQ_NUM_ENGINES, CQ_MAX_DEFECTS, CQ_RING_SLOTS);
+  int passed = 0, failed = 0;
+  for (const Entry* entry : selected) {
+    auto begin = std::chrono::steady_clock::now();
+    std::printf("%s: start\n", entry->name.c_str());
+    std::fflush(stdout);
+    bool ok = entry->function(argument);
+    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+    std::string seed = options.seed_given ? std::to_string(options.seed) : std::string("default");
+    std::printf("%s %s (seed %s, %.1f s)\n", ok ? "PASS" : "FAIL", entry->name.c_str(), seed.c_str(), seconds);
+    std::fflush(stdout);
+    (ok ? passed : failed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

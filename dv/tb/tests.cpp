@@ -1292,10 +1292,6 @@ void register_tests() {
   tests.push_back({"registers", test_registers, "limits"});
 }
 
-bool starts_with(const std::string& text, const std::string& prefix) {
-  return text.compare(0, prefix.size(), prefix) == 0;
-}
-
 void usage() {
   std::printf("usage: tb [+test=NAME|all|smoke] [+seed=N] [+rounds=N] [+p=X] [+q=X] [+watchdog=N] [+verbose] [+list]\n");
 }
@@ -1375,20 +1371,5 @@ int main(int argc, char** argv) {
     return 1;
   }
 
-  std::printf("build D=%d CHECK_TYPE=%d NUM_ENGINES=%d MAX_DEFECTS=%d RING_SLOTS=%d\n", CQ_D, CQ_CHECK_TYPE,
-              CQ_NUM_ENGINES, CQ_MAX_DEFECTS, CQ_RING_SLOTS);
-  int passed = 0, failed = 0;
-  for (const TestEntry* entry : selected) {
-    auto begin = std::chrono::steady_clock::now();
-    std::printf("%s: start\n", entry->name.c_str());
-    std::fflush(stdout);
-    bool ok = entry->function(options);
-    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    std::string seed = options.seed_given ? std::to_string(options.seed) : std::string("default");
-    std::printf("%s %s (seed %s, %.1f s)\n", ok ? "PASS" : "FAIL", entry->name.c_str(), seed.c_str(), seconds);
-    std::fflush(stdout);
-    (ok ? passed : failed)++;
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed == 0 ? 0 : 1;
+  return run_selected(selected, options, options);
 }
