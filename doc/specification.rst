@@ -549,6 +549,60 @@ returns the old data. Contents are not reset.
      input [$clog2(DEPTH)-1:0] raddr, output [WIDTH-1:0] rdata,
      input we, input [$clog2(DEPTH)-1:0] waddr, input [WIDTH-1:0] wdata);
 
+7.7 RAM map and access schedule
+-------------------------------
+
+Every table of more than 4,096 bits sits on macros of the ASAP7 platform.
+The engine and the peeler use one-port RAMs only (``cq_ram_1rw``), so each
+of their tables takes at most one access, a read or a write, in any cycle.
+The defect store keeps its 1R1W banks, because ingest writes a bank while
+the dispatcher reads another. The next table gives the map at ``D = 17``.
+A slice is one cluster engine with its edge support and peeler, and it
+holds at most 64 macros. The decoder holds at most 300.
+
+===================== ================ ====================== ===============================
+Table                 Wrapper          Entries x bits         Macros
+===================== ================ ====================== ===============================
+Node                  1RW              7,344 x 18             4 fakeram7_2048x39
+Cluster               1RW              1,024 x 85             4 fakeram7_256x256
+Fusion list           1RW              7,344 x 30             4 fakeram7_2048x39
+Link                  1RW              7,344 x 14             4 fakeram7_2048x39
+Odd lists             2 x 1RW          2 x 2,048 x 10         2 fakeram7_2048x39
+Spatial edge banks    4 x 1RW          4 x 4,131 x 12         12 fakeram7_2048x39
+Temporal edge banks   2 x 1RW          2 x 3,744 x 12         4 fakeram7_2048x39
+Peeler state          1RW              7,344 x 14 or less     at most 8 fakeram7_2048x39
+Defect store banks    8 x 1R1W         8 x 256 x 52           16 fakeregfile_128x64
+===================== ================ ====================== ===============================
+
+The schedule keeps every access pattern inside these limits by the rules
+below. Sections 7.8 and 7.9 give the schedule of each unit.
+
+* Edge support. The response follows the request by one cycle, as
+  before. Both requesters drive the request node from a register, so the
+  bank addresses are formed from flops. A grow request reads the banks in
+  its cycle and writes the updated supports back in the next, so the
+  engine issues grow requests at most every other cycle and the next read
+  of any bank follows the write. No forwarding is needed. Read-only
+  requests from the peeler may issue in every cycle. Tag clears write the
+  banks alone.
+* Odd lists. The list being read and the list being written are always
+  the two different halves, so each half is one RAM with one access per
+  cycle.
+* Link table. The engine's frontier walk reads the link of the current
+  node and appends to the kept list in alternate cycles. The peeler drives
+  ``link_rd_en`` and ``link_wr_en`` never in the same cycle, and the
+  engine maps both onto the one port during peeling.
+* Peeler state. The search and the peel walk share one port between reads
+  of node state and writes of visits and marks. Where a read can meet a
+  write to the same entry that is still in flight, the write is forwarded.
+* Ownership. The engine gives the peeler the cluster, edge and link ports
+  only while the peeler runs, and drives no access of its own then, so the
+  two never meet on a table.
+
+No cycle runs from one RAM's read data through compare, select and address
+arithmetic into another RAM's address. Such a path is cut by a register,
+and the cycle it costs is part of the schedule.
+
 8 Generation tags
 =================
 
