@@ -9,32 +9,38 @@ module cq_apb_regs #(
     parameter integer MAX_DEFECTS = 1024,
     parameter integer RING_SLOTS  = 8
 ) (
-    clk,
-    rst_n,
-    s_apb_psel,
-    s_apb_penable,
-    s_apb_pwrite,
-    s_apb_paddr,
-    s_apb_pwdata,
-    s_apb_pstrb,
-    s_apb_prdata,
-    s_apb_pready,
-    s_apb_pslverr,
-    enable,
-    weight_s,
-    weight_t,
-    busy,
-    engines_busy,
-    ring_occupancy,
-    windows_waiting,
-    ev_overflow,
-    ev_internal,
-    ev_bank,
-    ev_protocol,
-    ev_commit,
-    ev_commit_invalid,
-    ev_stall,
-    irq
+    input  wire                        clk,
+    input  wire                        rst_n,
+    // APB slave
+    input  wire                        s_apb_psel,
+    input  wire                        s_apb_penable,
+    input  wire                        s_apb_pwrite,
+    input  wire [                11:0] s_apb_paddr,
+    input  wire [                31:0] s_apb_pwdata,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                 3:0] s_apb_pstrb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [                31:0] s_apb_prdata,
+    output wire                        s_apb_pready,
+    output wire                        s_apb_pslverr,
+    // configuration
+    output wire                        enable,
+    output wire [                 2:0] weight_s,
+    output wire [                 2:0] weight_t,
+    // status
+    input  wire                        busy,
+    input  wire [     NUM_ENGINES-1:0] engines_busy,
+    input  wire [$clog2(RING_SLOTS):0] ring_occupancy,
+    input  wire [                 3:0] windows_waiting,
+    // events
+    input  wire [     NUM_ENGINES-1:0] ev_overflow,
+    input  wire [     NUM_ENGINES-1:0] ev_internal,
+    input  wire                        ev_bank,
+    input  wire                        ev_protocol,
+    input  wire                        ev_commit,
+    input  wire                        ev_commit_invalid,
+    input  wire                        ev_stall,
+    output wire                        irq
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -47,45 +53,6 @@ module cq_apb_regs #(
   localparam integer ERRORS_W  = 4;
   localparam integer WAITING_W = 4;
   localparam integer EVENT_W   = $clog2(NUM_ENGINES + 1);
-  // verilog_format: on
-
-  // verilog_format: off
-  input                    clk;
-  input                    rst_n;
-
-  // APB slave
-  input                    s_apb_psel;
-  input                    s_apb_penable;
-  input                    s_apb_pwrite;
-  input       [ADDR_W-1:0] s_apb_paddr;
-  input       [DATA_W-1:0] s_apb_pwdata;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input     [DATA_W/8-1:0] s_apb_pstrb;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output      [DATA_W-1:0] s_apb_prdata;
-  output                   s_apb_pready;
-  output                   s_apb_pslverr;
-
-  // configuration
-  output                   enable;
-  output    [WEIGHT_W-1:0] weight_s;
-  output    [WEIGHT_W-1:0] weight_t;
-
-  // status
-  input                    busy;
-  input  [NUM_ENGINES-1:0] engines_busy;
-  input         [SLOT_W:0] ring_occupancy;
-  input    [WAITING_W-1:0] windows_waiting;
-
-  // events
-  input  [NUM_ENGINES-1:0] ev_overflow;
-  input  [NUM_ENGINES-1:0] ev_internal;
-  input                    ev_bank;
-  input                    ev_protocol;
-  input                    ev_commit;
-  input                    ev_commit_invalid;
-  input                    ev_stall;
-  output                   irq;
   // verilog_format: on
 
   // ==========================================================================
@@ -182,27 +149,27 @@ module cq_apb_regs #(
   // Control registers
   // ==========================================================================
 
-  reg                enable_q;
-  reg [WEIGHT_W-1:0] weight_s_q;
-  reg [WEIGHT_W-1:0] weight_t_q;
-  reg [ERRORS_W-1:0] irq_enable_q;
+  reg                enable_reg;
+  reg [WEIGHT_W-1:0] weight_s_reg;
+  reg [WEIGHT_W-1:0] weight_t_reg;
+  reg [ERRORS_W-1:0] irq_enable_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      enable_q     <= ENABLE_RESET;
-      weight_s_q   <= WEIGHT_RESET;
-      weight_t_q   <= WEIGHT_RESET;
-      irq_enable_q <= {ERRORS_W{1'b0}};
+      enable_reg     <= ENABLE_RESET;
+      weight_s_reg   <= WEIGHT_RESET;
+      weight_t_reg   <= WEIGHT_RESET;
+      irq_enable_reg <= {ERRORS_W{1'b0}};
     end else begin
       if (wr_ctrl) begin
-        enable_q <= s_apb_pwdata[CTRL_ENABLE];
+        enable_reg <= s_apb_pwdata[CTRL_ENABLE];
       end
       if (wr_weights) begin
-        weight_s_q <= new_ws;
-        weight_t_q <= new_wt;
+        weight_s_reg <= new_ws;
+        weight_t_reg <= new_wt;
       end
       if (wr_irq_enable) begin
-        irq_enable_q <= s_apb_pwdata[ERRORS_W-1:0];
+        irq_enable_reg <= s_apb_pwdata[ERRORS_W-1:0];
       end
     end
   end
@@ -212,9 +179,10 @@ module cq_apb_regs #(
   // ==========================================================================
 
   // a new event wins over a write of one to its bit
-  reg  [ERRORS_W-1:0] errors_q;
+  reg  [ERRORS_W-1:0] errors_reg;
   reg  [ERRORS_W-1:0] error_set;
   wire [ERRORS_W-1:0] error_clear;
+  wire [ERRORS_W-1:0] errors_next;
 
   always @(*) begin
     error_set                 = {ERRORS_W{1'b0}};
@@ -225,12 +193,13 @@ module cq_apb_regs #(
   end
 
   assign error_clear = wr_errors ? s_apb_pwdata[ERRORS_W-1:0] : {ERRORS_W{1'b0}};
+  assign errors_next = (errors_reg & ~error_clear) | error_set;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      errors_q <= {ERRORS_W{1'b0}};
+      errors_reg <= {ERRORS_W{1'b0}};
     end else begin
-      errors_q <= (errors_q & ~error_clear) | error_set;
+      errors_reg <= errors_next;
     end
   end
 
@@ -239,11 +208,11 @@ module cq_apb_regs #(
   // ==========================================================================
 
   // Several engines can overflow in one cycle, so their events are summed.
-  reg     [   DATA_W-1:0] cnt_segments;
-  reg     [   DATA_W-1:0] cnt_invalid;
-  reg     [   DATA_W-1:0] cnt_overflow;
-  reg     [   DATA_W-1:0] cnt_stall;
-  reg     [WAITING_W-1:0] peak_waiting;
+  reg     [   DATA_W-1:0] cnt_segments_reg;
+  reg     [   DATA_W-1:0] cnt_invalid_reg;
+  reg     [   DATA_W-1:0] cnt_overflow_reg;
+  reg     [   DATA_W-1:0] cnt_stall_reg;
+  reg     [WAITING_W-1:0] peak_waiting_reg;
   reg     [  EVENT_W-1:0] overflow_count;
   integer                 engine;
 
@@ -256,24 +225,24 @@ module cq_apb_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cnt_segments <= {DATA_W{1'b0}};
-      cnt_invalid  <= {DATA_W{1'b0}};
-      cnt_overflow <= {DATA_W{1'b0}};
-      cnt_stall    <= {DATA_W{1'b0}};
-      peak_waiting <= {WAITING_W{1'b0}};
+      cnt_segments_reg <= {DATA_W{1'b0}};
+      cnt_invalid_reg  <= {DATA_W{1'b0}};
+      cnt_overflow_reg <= {DATA_W{1'b0}};
+      cnt_stall_reg    <= {DATA_W{1'b0}};
+      peak_waiting_reg <= {WAITING_W{1'b0}};
     end else if (wr_cnt_clear) begin
-      cnt_segments <= {DATA_W{1'b0}};
-      cnt_invalid  <= {DATA_W{1'b0}};
-      cnt_overflow <= {DATA_W{1'b0}};
-      cnt_stall    <= {DATA_W{1'b0}};
-      peak_waiting <= {WAITING_W{1'b0}};
+      cnt_segments_reg <= {DATA_W{1'b0}};
+      cnt_invalid_reg  <= {DATA_W{1'b0}};
+      cnt_overflow_reg <= {DATA_W{1'b0}};
+      cnt_stall_reg    <= {DATA_W{1'b0}};
+      peak_waiting_reg <= {WAITING_W{1'b0}};
     end else begin
-      cnt_segments <= cnt_segments + {{(DATA_W - 1) {1'b0}}, ev_commit};
-      cnt_invalid  <= cnt_invalid + {{(DATA_W - 1) {1'b0}}, ev_commit_invalid};
-      cnt_overflow <= cnt_overflow + {{(DATA_W - EVENT_W) {1'b0}}, overflow_count};
-      cnt_stall    <= cnt_stall + {{(DATA_W - 1) {1'b0}}, ev_stall};
-      if (windows_waiting > peak_waiting) begin
-        peak_waiting <= windows_waiting;
+      cnt_segments_reg <= cnt_segments_reg + {{(DATA_W - 1) {1'b0}}, ev_commit};
+      cnt_invalid_reg  <= cnt_invalid_reg + {{(DATA_W - 1) {1'b0}}, ev_commit_invalid};
+      cnt_overflow_reg <= cnt_overflow_reg + {{(DATA_W - EVENT_W) {1'b0}}, overflow_count};
+      cnt_stall_reg    <= cnt_stall_reg + {{(DATA_W - 1) {1'b0}}, ev_stall};
+      if (windows_waiting > peak_waiting_reg) begin
+        peak_waiting_reg <= windows_waiting;
       end
     end
   end
@@ -305,19 +274,19 @@ module cq_apb_regs #(
     case (s_apb_paddr)
       ADDR_ID:           read_data = ID_VALUE;
       ADDR_PARAMS:       read_data = PARAMS_VALUE;
-      ADDR_CTRL:         read_data[CTRL_ENABLE] = enable_q;
+      ADDR_CTRL:         read_data[CTRL_ENABLE] = enable_reg;
       ADDR_WEIGHTS: begin
-        read_data[WEIGHTS_WS_LSB+:WEIGHT_W] = weight_s_q;
-        read_data[WEIGHTS_WT_LSB+:WEIGHT_W] = weight_t_q;
+        read_data[WEIGHTS_WS_LSB+:WEIGHT_W] = weight_s_reg;
+        read_data[WEIGHTS_WT_LSB+:WEIGHT_W] = weight_t_reg;
       end
       ADDR_STATUS:       read_data = status_word;
-      ADDR_ERRORS:       read_data[ERRORS_W-1:0] = errors_q;
-      ADDR_IRQ_ENABLE:   read_data[ERRORS_W-1:0] = irq_enable_q;
-      ADDR_CNT_SEGMENTS: read_data = cnt_segments;
-      ADDR_CNT_INVALID:  read_data = cnt_invalid;
-      ADDR_CNT_OVERFLOW: read_data = cnt_overflow;
-      ADDR_CNT_STALL:    read_data = cnt_stall;
-      ADDR_PEAK_WAITING: read_data[WAITING_W-1:0] = peak_waiting;
+      ADDR_ERRORS:       read_data[ERRORS_W-1:0] = errors_reg;
+      ADDR_IRQ_ENABLE:   read_data[ERRORS_W-1:0] = irq_enable_reg;
+      ADDR_CNT_SEGMENTS: read_data = cnt_segments_reg;
+      ADDR_CNT_INVALID:  read_data = cnt_invalid_reg;
+      ADDR_CNT_OVERFLOW: read_data = cnt_overflow_reg;
+      ADDR_CNT_STALL:    read_data = cnt_stall_reg;
+      ADDR_PEAK_WAITING: read_data[WAITING_W-1:0] = peak_waiting_reg;
       default:           read_data = {DATA_W{1'b0}};
     endcase
   end
@@ -330,9 +299,9 @@ module cq_apb_regs #(
   assign s_apb_pready  = rst_n;
   assign s_apb_pslverr = access & access_error;
 
-  assign enable        = enable_q;
-  assign weight_s      = weight_s_q;
-  assign weight_t      = weight_t_q;
-  assign irq           = |(errors_q & irq_enable_q);
+  assign enable        = enable_reg;
+  assign weight_s      = weight_s_reg;
+  assign weight_t      = weight_t_reg;
+  assign irq           = |(errors_reg & irq_enable_reg);
 
 endmodule

@@ -9,30 +9,30 @@ module cq_decoder #(
     parameter integer MAX_DEFECTS = 1024,
     parameter integer RING_SLOTS  = 8
 ) (
-    input                          clk,
-    input                          rst_n,
+    input  wire                         clk,
+    input  wire                         rst_n,
     // syndrome rounds
-    input                          s_syn_tvalid,
-    output                         s_syn_tready,
-    input  [(D * D - 1) / 2 - 1:0] s_syn_tdata,
-    input                          s_syn_tuser,
-    input                          s_syn_tlast,
+    input  wire                         s_syn_tvalid,
+    output wire                         s_syn_tready,
+    input  wire [(D * D - 1) / 2 - 1:0] s_syn_tdata,
+    input  wire                         s_syn_tuser,
+    input  wire                         s_syn_tlast,
     // frame words
-    output                         m_frame_tvalid,
-    input                          m_frame_tready,
-    output [                 31:0] m_frame_tdata,
-    output                         m_frame_tlast,
+    output wire                         m_frame_tvalid,
+    input  wire                         m_frame_tready,
+    output wire [                 31:0] m_frame_tdata,
+    output wire                         m_frame_tlast,
     // registers
-    input                          s_apb_psel,
-    input                          s_apb_penable,
-    input                          s_apb_pwrite,
-    input  [                 11:0] s_apb_paddr,
-    input  [                 31:0] s_apb_pwdata,
-    input  [                  3:0] s_apb_pstrb,
-    output [                 31:0] s_apb_prdata,
-    output                         s_apb_pready,
-    output                         s_apb_pslverr,
-    output                         irq
+    input  wire                         s_apb_psel,
+    input  wire                         s_apb_penable,
+    input  wire                         s_apb_pwrite,
+    input  wire [                 11:0] s_apb_paddr,
+    input  wire [                 31:0] s_apb_pwdata,
+    input  wire [                  3:0] s_apb_pstrb,
+    output wire [                 31:0] s_apb_prdata,
+    output wire                         s_apb_pready,
+    output wire                         s_apb_pslverr,
+    output wire                         irq
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -394,20 +394,20 @@ module cq_decoder #(
   // Register events
   // ==========================================================================
 
-  reg  [RING_SLOTS-1:0] bank_overflow_q;
+  reg  [RING_SLOTS-1:0] bank_overflow_reg;
   wire                  ev_bank;
   wire                  ev_protocol;
   wire                  ev_stall;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bank_overflow_q <= {RING_SLOTS{1'b0}};
+      bank_overflow_reg <= {RING_SLOTS{1'b0}};
     end else begin
-      bank_overflow_q <= bank_overflow;
+      bank_overflow_reg <= bank_overflow;
     end
   end
 
-  assign ev_bank     = |(bank_overflow & ~bank_overflow_q);
+  assign ev_bank     = |(bank_overflow & ~bank_overflow_reg);
   assign ev_protocol = seg_close_valid & seg_close_protocol;
   assign ev_stall    = rst_n & s_syn_tvalid & ~s_syn_tready;
   assign busy        = (ring_occupancy != {(SLOT_W + 1) {1'b0}}) | (|engines_busy);

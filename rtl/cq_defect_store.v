@@ -7,22 +7,25 @@ module cq_defect_store #(
     parameter integer MAX_DEFECTS = 1024,
     parameter integer RING_SLOTS  = 8
 ) (
-    clk,
-    rst_n,
-    open_valid,
-    open_slot,
-    wr_valid,
-    wr_slot,
-    wr_round,
-    wr_stab,
-    rd_valid,
-    rd_slot,
-    rd_addr,
-    rd_data_valid,
-    rd_round,
-    rd_stab,
-    bank_count,
-    bank_overflow
+    input  wire                                          clk,
+    input  wire                                          rst_n,
+    // open and write from ingest
+    input  wire                                          open_valid,
+    input  wire [                $clog2(RING_SLOTS)-1:0] open_slot,
+    input  wire                                          wr_valid,
+    input  wire [                $clog2(RING_SLOTS)-1:0] wr_slot,
+    input  wire [                     $clog2(D + 1)-1:0] wr_round,
+    input  wire [           $clog2((D * D - 1) / 2)-1:0] wr_stab,
+    // read port
+    input  wire                                          rd_valid,
+    input  wire [                $clog2(RING_SLOTS)-1:0] rd_slot,
+    input  wire [               $clog2(MAX_DEFECTS)-1:0] rd_addr,
+    output wire                                          rd_data_valid,
+    output wire [                     $clog2(D + 1)-1:0] rd_round,
+    output wire [           $clog2((D * D - 1) / 2)-1:0] rd_stab,
+    // bank state
+    output wire [RING_SLOTS*($clog2(MAX_DEFECTS)+1)-1:0] bank_count,
+    output wire [                        RING_SLOTS-1:0] bank_overflow
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -42,47 +45,20 @@ module cq_defect_store #(
   localparam [DCOUNT_W-1:0] BANK_FULL = FULL_COUNT[DCOUNT_W-1:0];
 
   // ==========================================================================
-  // Ports
-  // ==========================================================================
-
-  input clk;
-  input rst_n;
-
-  // open and write from ingest
-  input open_valid;
-  input [SLOT_W-1:0] open_slot;
-  input wr_valid;
-  input [SLOT_W-1:0] wr_slot;
-  input [SROUND_W-1:0] wr_round;
-  input [STAB_W-1:0] wr_stab;
-
-  // read port
-  input rd_valid;
-  input [SLOT_W-1:0] rd_slot;
-  input [DEFECT_W-1:0] rd_addr;
-  output rd_data_valid;
-  output [SROUND_W-1:0] rd_round;
-  output [STAB_W-1:0] rd_stab;
-
-  // bank state
-  output [RING_SLOTS*DCOUNT_W-1:0] bank_count;
-  output [RING_SLOTS-1:0] bank_overflow;
-
-  // ==========================================================================
   // Write admission
   // ==========================================================================
   // An open in the same cycle as a write to the same bank counts as coming
   // first, so the write lands at entry 0.
 
-  wire [RING_SLOTS*DCOUNT_W-1:0] count_q;
-  wire [         RING_SLOTS-1:0] overflow_q;
+  wire [RING_SLOTS*DCOUNT_W-1:0] slot_counts;
+  wire [         RING_SLOTS-1:0] slot_overflows;
 
   wire [           DCOUNT_W-1:0] wr_count_held;
   wire [           DCOUNT_W-1:0] wr_count;
   wire                           wr_room;
   wire                           wr_accept;
 
-  assign wr_count_held = count_q[wr_slot*DCOUNT_W+:DCOUNT_W];
+  assign wr_count_held = slot_counts[wr_slot*DCOUNT_W+:DCOUNT_W];
   assign wr_count      = (open_valid && open_slot == wr_slot) ? {DCOUNT_W{1'b0}} : wr_count_held;
   assign wr_room       = (wr_count != BANK_FULL);
   assign wr_accept     = wr_valid & wr_room;
@@ -95,7 +71,7 @@ module cq_defect_store #(
 
   wire [LANE_W-1:0] wr_lane;
   wire [ENTRY_W-1:0] wr_entry;
-  wire [RING_SLOTS*STAGE_W-1:0] stage_q;
+  wire [RING_SLOTS*STAGE_W-1:0] slot_stages;
   reg [STAGE_W-1:0] wr_stage;
   reg [WORD_W-1:0] wr_word;
 
@@ -103,21 +79,21 @@ module cq_defect_store #(
   assign wr_entry = {wr_round, wr_stab};
 
   integer stage_bank;
-  integer lane;
+  integer word_lane;
 
   always @(*) begin
     wr_stage = {STAGE_W{1'b0}};
     for (stage_bank = 0; stage_bank < RING_SLOTS; stage_bank = stage_bank + 1) begin
-      if (wr_slot == stage_bank[SLOT_W-1:0]) wr_stage = stage_q[stage_bank*STAGE_W+:STAGE_W];
+      if (wr_slot == stage_bank[SLOT_W-1:0]) wr_stage = slot_stages[stage_bank*STAGE_W+:STAGE_W];
     end
   end
 
   always @(*) begin
     wr_word = {WORD_W{1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      if (wr_lane == lane[LANE_W-1:0]) wr_word[lane*ENTRY_W+:ENTRY_W] = wr_entry;
-      else if (lane < LANES - 1 && wr_lane > lane[LANE_W-1:0])
-        wr_word[lane*ENTRY_W+:ENTRY_W] = wr_stage[lane*ENTRY_W+:ENTRY_W];
+    for (word_lane = 0; word_lane < LANES; word_lane = word_lane + 1) begin
+      if (wr_lane == word_lane[LANE_W-1:0]) wr_word[word_lane*ENTRY_W+:ENTRY_W] = wr_entry;
+      else if (word_lane < LANES - 1 && wr_lane > word_lane[LANE_W-1:0])
+        wr_word[word_lane*ENTRY_W+:ENTRY_W] = wr_stage[word_lane*ENTRY_W+:ENTRY_W];
     end
   end
 
@@ -130,38 +106,38 @@ module cq_defect_store #(
     for (slot = 0; slot < RING_SLOTS; slot = slot + 1) begin : g_count
       wire                open_hit = open_valid && open_slot == slot;
       wire                wr_hit = wr_valid && wr_slot == slot;
-      reg  [DCOUNT_W-1:0] count;
-      reg                 overflow;
+      reg  [DCOUNT_W-1:0] count_reg;
+      reg                 overflow_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          count    <= {DCOUNT_W{1'b0}};
-          overflow <= 1'b0;
+          count_reg    <= {DCOUNT_W{1'b0}};
+          overflow_reg <= 1'b0;
         end else begin
           if (open_hit) begin
-            count    <= {DCOUNT_W{1'b0}};
-            overflow <= 1'b0;
+            count_reg    <= {DCOUNT_W{1'b0}};
+            overflow_reg <= 1'b0;
           end
           if (wr_hit) begin
-            if (wr_room) count <= wr_count + 1'b1;
-            else overflow <= 1'b1;
+            if (wr_room) count_reg <= wr_count + 1'b1;
+            else overflow_reg <= 1'b1;
           end
         end
       end
 
-      assign count_q[slot*DCOUNT_W+:DCOUNT_W] = count;
-      assign overflow_q[slot] = overflow;
+      assign slot_counts[slot*DCOUNT_W+:DCOUNT_W] = count_reg;
+      assign slot_overflows[slot] = overflow_reg;
 
       // staged lanes of the open word
-      reg [STAGE_W-1:0] stage;
+      reg [STAGE_W-1:0] stage_reg;
 
       always @(posedge clk) begin
         if (wr_hit && wr_room && ~&wr_lane) begin
-          stage[wr_lane*ENTRY_W+:ENTRY_W] <= wr_entry;
+          stage_reg[wr_lane*ENTRY_W+:ENTRY_W] <= wr_entry;
         end
       end
 
-      assign stage_q[slot*STAGE_W+:STAGE_W] = stage;
+      assign slot_stages[slot*STAGE_W+:STAGE_W] = stage_reg;
     end
   endgenerate
 
@@ -192,21 +168,21 @@ module cq_defect_store #(
   // Read return
   // ==========================================================================
 
-  reg               rd_data_valid_q;
-  reg [ SLOT_W-1:0] rd_slot_q;
-  reg [ LANE_W-1:0] rd_lane_q;
+  reg               rd_data_valid_reg;
+  reg [ SLOT_W-1:0] rd_slot_reg;
+  reg [ LANE_W-1:0] rd_lane_reg;
   reg [ WORD_W-1:0] rd_word;
   reg [ENTRY_W-1:0] rd_entry;
 
   always @(posedge clk) begin
-    if (!rst_n) rd_data_valid_q <= 1'b0;
-    else rd_data_valid_q <= rd_valid;
+    if (!rst_n) rd_data_valid_reg <= 1'b0;
+    else rd_data_valid_reg <= rd_valid;
   end
 
   always @(posedge clk) begin
     if (rd_valid) begin
-      rd_slot_q <= rd_slot;
-      rd_lane_q <= rd_addr[LANE_W-1:0];
+      rd_slot_reg <= rd_slot;
+      rd_lane_reg <= rd_addr[LANE_W-1:0];
     end
   end
 
@@ -214,11 +190,12 @@ module cq_defect_store #(
 
   generate
     for (slot = 0; slot < RING_SLOTS; slot = slot + 1) begin : g_pick
-      assign rd_pick[slot] = (rd_slot_q == slot);
+      assign rd_pick[slot] = (rd_slot_reg == slot);
     end
   endgenerate
 
   integer bank;
+  integer entry_lane;
 
   always @(*) begin
     rd_word = {WORD_W{1'b0}};
@@ -229,15 +206,15 @@ module cq_defect_store #(
 
   always @(*) begin
     rd_entry = {ENTRY_W{1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      if (rd_lane_q == lane[LANE_W-1:0]) rd_entry = rd_word[lane*ENTRY_W+:ENTRY_W];
+    for (entry_lane = 0; entry_lane < LANES; entry_lane = entry_lane + 1) begin
+      if (rd_lane_reg == entry_lane[LANE_W-1:0]) rd_entry = rd_word[entry_lane*ENTRY_W+:ENTRY_W];
     end
   end
 
-  assign rd_data_valid = rd_data_valid_q;
+  assign rd_data_valid = rd_data_valid_reg;
   assign rd_round      = rd_entry[ENTRY_W-1:STAB_W];
   assign rd_stab       = rd_entry[STAB_W-1:0];
-  assign bank_count    = count_q;
-  assign bank_overflow = overflow_q;
+  assign bank_count    = slot_counts;
+  assign bank_overflow = slot_overflows;
 
 endmodule

@@ -7,24 +7,27 @@ module cq_frame_out #(
     parameter integer MAX_DEFECTS = 1024,
     parameter integer RING_SLOTS  = 8
 ) (
-    clk,
-    rst_n,
-    head_valid,
-    head_seq,
-    head_index,
-    head_type,
-    head_last,
-    head_frame,
-    head_flip,
-    head_reason,
-    head_commit,
-    commit_valid,
-    commit_seq,
-    commit_invalid,
-    m_frame_tvalid,
-    m_frame_tready,
-    m_frame_tdata,
-    m_frame_tlast
+    input  wire             clk,
+    input  wire             rst_n,
+    // head slot
+    input  wire             head_valid,
+    input  wire [     15:0] head_seq,
+    input  wire [     15:0] head_index,
+    input  wire             head_type,
+    input  wire             head_last,
+    input  wire [D * D-1:0] head_frame,
+    input  wire             head_flip,
+    input  wire [      4:0] head_reason,
+    output wire             head_commit,
+    // commit
+    output wire             commit_valid,
+    output wire [     15:0] commit_seq,
+    output wire             commit_invalid,
+    // frame stream
+    output wire             m_frame_tvalid,
+    input  wire             m_frame_tready,
+    output wire [     31:0] m_frame_tdata,
+    output wire             m_frame_tlast
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -38,33 +41,6 @@ module cq_frame_out #(
   localparam integer BEAT_SPAN = (1 << BEAT_W) * WORD_W;
   // verilog_format: on
 
-  // verilog_format: off
-  input                   clk;
-  input                   rst_n;
-
-  // head slot
-  input                   head_valid;
-  input       [SEQ_W-1:0] head_seq;
-  input    [SEGIDX_W-1:0] head_index;
-  input                   head_type;
-  input                   head_last;
-  input  [NUM_QUBITS-1:0] head_frame;
-  input                   head_flip;
-  input    [REASON_W-1:0] head_reason;
-  output                  head_commit;
-
-  // commit
-  output                  commit_valid;
-  output      [SEQ_W-1:0] commit_seq;
-  output                  commit_invalid;
-
-  // frame stream
-  output                  m_frame_tvalid;
-  input                   m_frame_tready;
-  output     [WORD_W-1:0] m_frame_tdata;
-  output                  m_frame_tlast;
-  // verilog_format: on
-
   // ==========================================================================
   // Words of the head segment
   // ==========================================================================
@@ -73,7 +49,7 @@ module cq_frame_out #(
   wire [ PADDED_W-1:0] frame_padded;
   reg  [   WORD_W-1:0] status_word;
   reg  [BEAT_SPAN-1:0] beat_words;
-  reg  [   BEAT_W-1:0] fetch_beat;
+  reg  [   BEAT_W-1:0] fetch_beat_reg;
   wire                 fetch_status;
   wire [   WORD_W-1:0] fetch_word;
 
@@ -99,8 +75,8 @@ module cq_frame_out #(
     beat_words[PADDED_W+:WORD_W] = status_word;
   end
 
-  assign fetch_status = (fetch_beat == FRAME_BEATS[BEAT_W-1:0]);
-  assign fetch_word   = beat_words[fetch_beat*WORD_W+:WORD_W];
+  assign fetch_status = (fetch_beat_reg == FRAME_BEATS[BEAT_W-1:0]);
+  assign fetch_word   = beat_words[fetch_beat_reg*WORD_W+:WORD_W];
 
   // ==========================================================================
   // Output register
@@ -108,48 +84,48 @@ module cq_frame_out #(
 
   // The status beat is loaded ahead of its acceptance, but the head only
   // moves on at the commit, so fetching stops until then.
-  reg               out_valid;
-  reg  [WORD_W-1:0] out_data;
-  reg               out_last;
-  reg               fetch_hold;
+  reg               out_valid_reg;
+  reg  [WORD_W-1:0] out_data_reg;
+  reg               out_last_reg;
+  reg               fetch_hold_reg;
   wire              out_free;
   wire              out_load;
   wire              commit;
 
-  assign out_free = ~out_valid | m_frame_tready;
-  assign out_load = out_free & head_valid & ~fetch_hold;
-  assign commit   = out_valid & m_frame_tready & out_last;
+  assign out_free = ~out_valid_reg | m_frame_tready;
+  assign out_load = out_free & head_valid & ~fetch_hold_reg;
+  assign commit   = out_valid_reg & m_frame_tready & out_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_valid  <= 1'b0;
-      out_last   <= 1'b0;
-      fetch_beat <= {BEAT_W{1'b0}};
-      fetch_hold <= 1'b0;
+      out_valid_reg  <= 1'b0;
+      out_last_reg   <= 1'b0;
+      fetch_beat_reg <= {BEAT_W{1'b0}};
+      fetch_hold_reg <= 1'b0;
     end else begin
       if (out_load) begin
-        out_valid <= 1'b1;
-        out_last  <= fetch_status;
+        out_valid_reg <= 1'b1;
+        out_last_reg  <= fetch_status;
       end else if (out_free) begin
-        out_valid <= 1'b0;
-        out_last  <= 1'b0;
+        out_valid_reg <= 1'b0;
+        out_last_reg  <= 1'b0;
       end
 
       if (out_load) begin
-        fetch_beat <= fetch_status ? {BEAT_W{1'b0}} : fetch_beat + 1'b1;
+        fetch_beat_reg <= fetch_status ? {BEAT_W{1'b0}} : fetch_beat_reg + 1'b1;
       end
 
       if (out_load && fetch_status) begin
-        fetch_hold <= 1'b1;
+        fetch_hold_reg <= 1'b1;
       end else if (commit) begin
-        fetch_hold <= 1'b0;
+        fetch_hold_reg <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
     if (out_load) begin
-      out_data <= fetch_word;
+      out_data_reg <= fetch_word;
     end
   end
 
@@ -157,9 +133,9 @@ module cq_frame_out #(
   // Outputs
   // ==========================================================================
 
-  assign m_frame_tvalid = out_valid & rst_n;
-  assign m_frame_tdata  = out_data;
-  assign m_frame_tlast  = out_last;
+  assign m_frame_tvalid = out_valid_reg & rst_n;
+  assign m_frame_tdata  = out_data_reg;
+  assign m_frame_tlast  = out_last_reg;
 
   assign head_commit    = commit;
   assign commit_valid   = commit;

@@ -6,24 +6,24 @@ module cq_ram_1r1w #(
     parameter integer WIDTH = 32,
     parameter integer DEPTH = 256
 ) (
-    input                      clk,
-    input                      re,
-    input  [$clog2(DEPTH)-1:0] raddr,
-    output [        WIDTH-1:0] rdata,
-    input                      we,
-    input  [$clog2(DEPTH)-1:0] waddr,
-    input  [        WIDTH-1:0] wdata
+    input  wire                     clk,
+    input  wire                     re,
+    input  wire [$clog2(DEPTH)-1:0] raddr,
+    output wire [        WIDTH-1:0] rdata,
+    input  wire                     we,
+    input  wire [$clog2(DEPTH)-1:0] waddr,
+    input  wire [        WIDTH-1:0] wdata
 );
 
-  reg [WIDTH-1:0] mem     [0:DEPTH-1];
-  reg [WIDTH-1:0] rdata_q;
+  reg [WIDTH-1:0] mem       [0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_reg;
 
   // read before write on a shared address
   always @(posedge clk) begin
     if (we) mem[waddr] <= wdata;
-    if (re) rdata_q <= mem[raddr];
+    if (re) rdata_reg <= mem[raddr];
   end
 
-  assign rdata = rdata_q;
+  assign rdata = rdata_reg;
 
 endmodule

@@ -7,34 +7,38 @@ module cq_syn_ingest #(
     parameter integer MAX_DEFECTS = 1024,
     parameter integer RING_SLOTS  = 8
 ) (
-    clk,
-    rst_n,
-    s_syn_tvalid,
-    s_syn_tready,
-    s_syn_tdata,
-    s_syn_tuser,
-    s_syn_tlast,
-    enable,
-    weight_s,
-    weight_t,
-    slot_free,
-    store_open_valid,
-    store_open_slot,
-    store_wr_valid,
-    store_wr_slot,
-    store_wr_round,
-    store_wr_stab,
-    seg_open_valid,
-    seg_open_seq,
-    seg_open_first,
-    seg_open_index,
-    seg_open_ws,
-    seg_open_wt,
-    seg_close_valid,
-    seg_close_seq,
-    seg_close_rounds,
-    seg_close_last,
-    seg_close_protocol
+    input  wire                               clk,
+    input  wire                               rst_n,
+    // syndrome rounds
+    input  wire                               s_syn_tvalid,
+    output wire                               s_syn_tready,
+    input  wire [        (D * D - 1) / 2-1:0] s_syn_tdata,
+    input  wire                               s_syn_tuser,
+    input  wire                               s_syn_tlast,
+    // configuration
+    input  wire                               enable,
+    input  wire [                        2:0] weight_s,
+    input  wire [                        2:0] weight_t,
+    input  wire [             RING_SLOTS-1:0] slot_free,
+    // defect store
+    output wire                               store_open_valid,
+    output wire [     $clog2(RING_SLOTS)-1:0] store_open_slot,
+    output wire                               store_wr_valid,
+    output wire [     $clog2(RING_SLOTS)-1:0] store_wr_slot,
+    output wire [          $clog2(D + 1)-1:0] store_wr_round,
+    output wire [$clog2((D * D - 1) / 2)-1:0] store_wr_stab,
+    // segment events
+    output wire                               seg_open_valid,
+    output wire [                       15:0] seg_open_seq,
+    output wire                               seg_open_first,
+    output wire [                       15:0] seg_open_index,
+    output wire [                        2:0] seg_open_ws,
+    output wire [                        2:0] seg_open_wt,
+    output wire                               seg_close_valid,
+    output wire [                       15:0] seg_close_seq,
+    output wire [          $clog2(D + 1)-1:0] seg_close_rounds,
+    output wire                               seg_close_last,
+    output wire                               seg_close_protocol
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -62,88 +66,54 @@ module cq_syn_ingest #(
   localparam [SROUND_W-1:0] LAST_ROUND = LAST_ROUND_NUM[SROUND_W-1:0];
 
   // ==========================================================================
-  // Ports
-  // ==========================================================================
-
-  input clk;
-  input rst_n;
-
-  // syndrome rounds
-  input s_syn_tvalid;
-  output s_syn_tready;
-  input [NUM_STABS-1:0] s_syn_tdata;
-  input s_syn_tuser;
-  input s_syn_tlast;
-
-  // configuration
-  input enable;
-  input [WEIGHT_W-1:0] weight_s;
-  input [WEIGHT_W-1:0] weight_t;
-  input [RING_SLOTS-1:0] slot_free;
-
-  // defect store
-  output store_open_valid;
-  output [SLOT_W-1:0] store_open_slot;
-  output store_wr_valid;
-  output [SLOT_W-1:0] store_wr_slot;
-  output [SROUND_W-1:0] store_wr_round;
-  output [STAB_W-1:0] store_wr_stab;
-
-  // segment events
-  output seg_open_valid;
-  output [SEQ_W-1:0] seg_open_seq;
-  output seg_open_first;
-  output [SEGIDX_W-1:0] seg_open_index;
-  output [WEIGHT_W-1:0] seg_open_ws;
-  output [WEIGHT_W-1:0] seg_open_wt;
-  output seg_close_valid;
-  output [SEQ_W-1:0] seg_close_seq;
-  output [SROUND_W-1:0] seg_close_rounds;
-  output seg_close_last;
-  output seg_close_protocol;
-
-  // ==========================================================================
   // Two-round skid buffer
   // ==========================================================================
   // Ready is decoded from the occupancy register, so a stalled compressor
   // never reaches s_syn_tready in the same cycle.
 
-  reg  [ENTRY_W-1:0] skid_entry  [0:1];
-  reg                skid_wr_ptr;
-  reg                skid_rd_ptr;
-  reg  [        1:0] skid_count;
+  reg  [ENTRY_W-1:0] skid_entry_reg  [0:1];
+  reg                skid_wr_ptr_reg;
+  reg                skid_rd_ptr_reg;
+  reg  [        1:0] skid_count_reg;
+  reg  [        1:0] skid_count_next;
 
   wire               skid_push;
   wire               skid_pop;
   wire               skid_valid;
   wire [ENTRY_W-1:0] skid_head;
 
-  assign s_syn_tready = rst_n & enable & ~skid_count[1];
+  assign s_syn_tready = rst_n & enable & ~skid_count_reg[1];
   assign skid_push    = s_syn_tvalid & s_syn_tready;
-  assign skid_valid   = |skid_count;
-  assign skid_head    = skid_entry[skid_rd_ptr];
+  assign skid_valid   = |skid_count_reg;
+  assign skid_head    = skid_entry_reg[skid_rd_ptr_reg];
+
+  always @(*) begin
+    case ({
+      skid_push, skid_pop
+    })
+      2'b10:   skid_count_next = skid_count_reg + 2'd1;
+      2'b01:   skid_count_next = skid_count_reg - 2'd1;
+      default: skid_count_next = skid_count_reg;
+    endcase
+  end
 
   always @(posedge clk) begin
     if (skid_push) begin
-      skid_entry[skid_wr_ptr] <= {weight_t, weight_s, s_syn_tlast, s_syn_tuser, s_syn_tdata};
+      skid_entry_reg[skid_wr_ptr_reg] <= {
+        weight_t, weight_s, s_syn_tlast, s_syn_tuser, s_syn_tdata
+      };
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      skid_wr_ptr <= 1'b0;
-      skid_rd_ptr <= 1'b0;
-      skid_count  <= 2'd0;
+      skid_wr_ptr_reg <= 1'b0;
+      skid_rd_ptr_reg <= 1'b0;
+      skid_count_reg  <= 2'd0;
     end else begin
-      if (skid_push) skid_wr_ptr <= ~skid_wr_ptr;
-      if (skid_pop) skid_rd_ptr <= ~skid_rd_ptr;
-      case ({
-        skid_push, skid_pop
-      })
-        2'b10:   skid_count <= skid_count + 2'd1;
-        2'b01:   skid_count <= skid_count - 2'd1;
-        default: skid_count <= skid_count;
-      endcase
+      if (skid_push) skid_wr_ptr_reg <= ~skid_wr_ptr_reg;
+      if (skid_pop) skid_rd_ptr_reg <= ~skid_rd_ptr_reg;
+      skid_count_reg <= skid_count_next;
     end
   end
 
@@ -167,24 +137,24 @@ module cq_syn_ingest #(
   // ==========================================================================
 
   // next round to load
-  reg  [  SROUND_W-1:0] next_round;
-  reg  [  SEGIDX_W-1:0] next_index;
-  reg  [     SEQ_W-1:0] next_seq;
-  reg                   exp_start;
-  reg  [ NUM_STABS-1:0] prev_round;
+  reg  [  SROUND_W-1:0] load_round_reg;
+  reg  [  SEGIDX_W-1:0] load_index_reg;
+  reg  [     SEQ_W-1:0] load_seq_reg;
+  reg                   exp_start_reg;
+  reg  [ NUM_STABS-1:0] prev_round_reg;
 
   // weights of the running experiment
-  reg  [  WEIGHT_W-1:0] exp_ws;
-  reg  [  WEIGHT_W-1:0] exp_wt;
+  reg  [  WEIGHT_W-1:0] exp_ws_reg;
+  reg  [  WEIGHT_W-1:0] exp_wt_reg;
 
   // round in the compressor
-  reg  [     PAD_W-1:0] pending;
-  reg  [NUM_CHUNKS-1:0] chunk_live;
-  reg                   close_pending;
-  reg  [  SROUND_W-1:0] cur_round;
-  reg  [     SEQ_W-1:0] cur_seq;
-  reg                   cur_last;
-  reg                   cur_protocol;
+  reg  [     PAD_W-1:0] pending_reg;
+  reg  [NUM_CHUNKS-1:0] chunk_live_reg;
+  reg                   close_pending_reg;
+  reg  [  SROUND_W-1:0] cur_round_reg;
+  reg  [     SEQ_W-1:0] cur_seq_reg;
+  reg                   cur_last_reg;
+  reg                   cur_protocol_reg;
 
   wire                  compress_idle;
   wire                  close_now;
@@ -193,64 +163,64 @@ module cq_syn_ingest #(
   wire                  slot_ok;
   wire                  round_load;
 
-  assign compress_idle = ~|chunk_live;
-  assign close_now     = compress_idle & close_pending;
-  assign seg_start     = (next_round == {SROUND_W{1'b0}});
-  assign seg_end       = head_final | (next_round == LAST_ROUND);
-  assign slot_ok       = slot_free[next_seq[SLOT_W-1:0]];
+  assign compress_idle = ~|chunk_live_reg;
+  assign close_now     = compress_idle & close_pending_reg;
+  assign seg_start     = (load_round_reg == {SROUND_W{1'b0}});
+  assign seg_end       = head_final | (load_round_reg == LAST_ROUND);
+  assign slot_ok       = slot_free[load_seq_reg[SLOT_W-1:0]];
 
   // A closing round holds off the next load for one cycle so that the close
   // and the following open never share a cycle.
-  assign round_load    = skid_valid & compress_idle & ~close_pending & (~seg_start | slot_ok);
+  assign round_load    = skid_valid & compress_idle & ~close_pending_reg & (~seg_start | slot_ok);
   assign skid_pop      = round_load;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      next_round    <= {SROUND_W{1'b0}};
-      next_index    <= {SEGIDX_W{1'b0}};
-      next_seq      <= {SEQ_W{1'b0}};
-      exp_start     <= 1'b1;
-      prev_round    <= {NUM_STABS{1'b0}};
-      exp_ws        <= {WEIGHT_W{1'b0}};
-      exp_wt        <= {WEIGHT_W{1'b0}};
-      close_pending <= 1'b0;
-      cur_round     <= {SROUND_W{1'b0}};
-      cur_seq       <= {SEQ_W{1'b0}};
-      cur_last      <= 1'b0;
-      cur_protocol  <= 1'b0;
+      load_round_reg    <= {SROUND_W{1'b0}};
+      load_index_reg    <= {SEGIDX_W{1'b0}};
+      load_seq_reg      <= {SEQ_W{1'b0}};
+      exp_start_reg     <= 1'b1;
+      prev_round_reg    <= {NUM_STABS{1'b0}};
+      exp_ws_reg        <= {WEIGHT_W{1'b0}};
+      exp_wt_reg        <= {WEIGHT_W{1'b0}};
+      close_pending_reg <= 1'b0;
+      cur_round_reg     <= {SROUND_W{1'b0}};
+      cur_seq_reg       <= {SEQ_W{1'b0}};
+      cur_last_reg      <= 1'b0;
+      cur_protocol_reg  <= 1'b0;
     end else if (round_load) begin
-      cur_round     <= next_round;
-      cur_last      <= head_final;
-      cur_protocol  <= head_user ^ head_last;
-      close_pending <= seg_end;
+      cur_round_reg     <= load_round_reg;
+      cur_last_reg      <= head_final;
+      cur_protocol_reg  <= head_user ^ head_last;
+      close_pending_reg <= seg_end;
 
       if (seg_start) begin
-        cur_seq  <= next_seq;
-        next_seq <= next_seq + 1'b1;
+        cur_seq_reg  <= load_seq_reg;
+        load_seq_reg <= load_seq_reg + 1'b1;
       end
 
-      if (exp_start) begin
-        exp_ws <= head_ws;
-        exp_wt <= head_wt;
+      if (exp_start_reg) begin
+        exp_ws_reg <= head_ws;
+        exp_wt_reg <= head_wt;
       end
 
       if (head_final) begin
-        next_round <= {SROUND_W{1'b0}};
-        next_index <= {SEGIDX_W{1'b0}};
-        exp_start  <= 1'b1;
-        prev_round <= {NUM_STABS{1'b0}};
+        load_round_reg <= {SROUND_W{1'b0}};
+        load_index_reg <= {SEGIDX_W{1'b0}};
+        exp_start_reg  <= 1'b1;
+        prev_round_reg <= {NUM_STABS{1'b0}};
       end else begin
-        exp_start  <= 1'b0;
-        prev_round <= head_data;
-        if (next_round == LAST_ROUND) begin
-          next_round <= {SROUND_W{1'b0}};
-          next_index <= next_index + 1'b1;
+        exp_start_reg  <= 1'b0;
+        prev_round_reg <= head_data;
+        if (load_round_reg == LAST_ROUND) begin
+          load_round_reg <= {SROUND_W{1'b0}};
+          load_index_reg <= load_index_reg + 1'b1;
         end else begin
-          next_round <= next_round + 1'b1;
+          load_round_reg <= load_round_reg + 1'b1;
         end
       end
     end else if (close_now) begin
-      close_pending <= 1'b0;
+      close_pending_reg <= 1'b0;
     end
   end
 
@@ -258,14 +228,14 @@ module cq_syn_ingest #(
   // Detectors
   // ==========================================================================
 
-  wire [PAD_W-1:0] detectors;
+  wire [     PAD_W-1:0] detectors;
   wire [NUM_CHUNKS-1:0] detector_chunks;
 
   generate
     if (PAD_W > NUM_STABS) begin : g_pad
-      assign detectors = {{(PAD_W - NUM_STABS) {1'b0}}, head_data ^ prev_round};
+      assign detectors = {{(PAD_W - NUM_STABS) {1'b0}}, head_data ^ prev_round_reg};
     end else begin : g_nopad
-      assign detectors = head_data ^ prev_round;
+      assign detectors = head_data ^ prev_round_reg;
     end
   endgenerate
 
@@ -289,57 +259,69 @@ module cq_syn_ingest #(
   wire    [   CHUNK_W-1:0] chunk_rest;
   wire                     chunk_clear;
   reg     [    STAB_W-1:0] pick_stab;
+  reg     [     PAD_W-1:0] pending_next;
+  wire    [NUM_CHUNKS-1:0] chunk_live_next;
 
-  integer                  c;
-  integer                  b;
+  integer                  bits_chunk;
+  integer                  stab_chunk;
+  integer                  stab_bit;
+  integer                  pending_chunk;
   /* verilator lint_off UNUSEDSIGNAL */
   integer                  code;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign chunk_pick  = chunk_live & (~chunk_live + 1'b1);
+  assign chunk_pick  = chunk_live_reg & (~chunk_live_reg + 1'b1);
   assign bit_pick    = chunk_bits & (~chunk_bits + 1'b1);
   assign chunk_rest  = chunk_bits & ~bit_pick;
   assign chunk_clear = ~|chunk_rest;
 
   always @(*) begin
     chunk_bits = {CHUNK_W{1'b0}};
-    for (c = 0; c < NUM_CHUNKS; c = c + 1) begin
-      chunk_bits = chunk_bits | (pending[c*CHUNK_W+:CHUNK_W] & {CHUNK_W{chunk_pick[c]}});
+    for (bits_chunk = 0; bits_chunk < NUM_CHUNKS; bits_chunk = bits_chunk + 1) begin
+      chunk_bits = chunk_bits |
+          (pending_reg[bits_chunk*CHUNK_W+:CHUNK_W] & {CHUNK_W{chunk_pick[bits_chunk]}});
     end
   end
 
   // stabilizer code {chunk, bit}
   always @(*) begin
     pick_stab = {STAB_W{1'b0}};
-    for (c = 0; c < NUM_CHUNKS; c = c + 1) begin
-      code = c * CHUNK_W;
-      if (chunk_pick[c]) pick_stab = pick_stab | code[STAB_W-1:0];
+    for (stab_chunk = 0; stab_chunk < NUM_CHUNKS; stab_chunk = stab_chunk + 1) begin
+      code = stab_chunk * CHUNK_W;
+      if (chunk_pick[stab_chunk]) pick_stab = pick_stab | code[STAB_W-1:0];
     end
-    for (b = 0; b < CHUNK_W; b = b + 1) begin
-      code = b;
-      if (bit_pick[b]) pick_stab = pick_stab | code[STAB_W-1:0];
+    for (stab_bit = 0; stab_bit < CHUNK_W; stab_bit = stab_bit + 1) begin
+      code = stab_bit;
+      if (bit_pick[stab_bit]) pick_stab = pick_stab | code[STAB_W-1:0];
     end
   end
 
   // pending bits
+  always @(*) begin
+    pending_next = pending_reg;
+    for (pending_chunk = 0; pending_chunk < NUM_CHUNKS; pending_chunk = pending_chunk + 1) begin
+      if (chunk_pick[pending_chunk]) pending_next[pending_chunk*CHUNK_W+:CHUNK_W] = chunk_rest;
+    end
+  end
+
   always @(posedge clk) begin
     if (round_load) begin
-      pending <= detectors;
+      pending_reg <= detectors;
     end else begin
-      for (c = 0; c < NUM_CHUNKS; c = c + 1) begin
-        if (chunk_pick[c]) pending[c*CHUNK_W+:CHUNK_W] <= chunk_rest;
-      end
+      pending_reg <= pending_next;
     end
   end
 
   // live chunks
+  assign chunk_live_next = chunk_live_reg & ~(chunk_pick &{NUM_CHUNKS{chunk_clear}});
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      chunk_live <= {NUM_CHUNKS{1'b0}};
+      chunk_live_reg <= {NUM_CHUNKS{1'b0}};
     end else if (round_load) begin
-      chunk_live <= detector_chunks;
+      chunk_live_reg <= detector_chunks;
     end else begin
-      chunk_live <= chunk_live & ~(chunk_pick &{NUM_CHUNKS{chunk_clear}});
+      chunk_live_reg <= chunk_live_next;
     end
   end
 
@@ -347,85 +329,85 @@ module cq_syn_ingest #(
   // Outputs
   // ==========================================================================
 
-  reg                wr_valid_q;
-  reg [  SLOT_W-1:0] wr_slot_q;
-  reg [SROUND_W-1:0] wr_round_q;
-  reg [  STAB_W-1:0] wr_stab_q;
+  reg                wr_valid_reg;
+  reg [  SLOT_W-1:0] wr_slot_reg;
+  reg [SROUND_W-1:0] wr_round_reg;
+  reg [  STAB_W-1:0] wr_stab_reg;
 
-  reg                open_valid_q;
-  reg [   SEQ_W-1:0] open_seq_q;
-  reg                open_first_q;
-  reg [SEGIDX_W-1:0] open_index_q;
-  reg [WEIGHT_W-1:0] open_ws_q;
-  reg [WEIGHT_W-1:0] open_wt_q;
+  reg                open_valid_reg;
+  reg [   SEQ_W-1:0] open_seq_reg;
+  reg                open_first_reg;
+  reg [SEGIDX_W-1:0] open_index_reg;
+  reg [WEIGHT_W-1:0] open_ws_reg;
+  reg [WEIGHT_W-1:0] open_wt_reg;
 
-  reg                close_valid_q;
-  reg [   SEQ_W-1:0] close_seq_q;
-  reg [SROUND_W-1:0] close_rounds_q;
-  reg                close_last_q;
-  reg                close_protocol_q;
+  reg                close_valid_reg;
+  reg [   SEQ_W-1:0] close_seq_reg;
+  reg [SROUND_W-1:0] close_rounds_reg;
+  reg                close_last_reg;
+  reg                close_protocol_reg;
 
   // valids
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_valid_q    <= 1'b0;
-      open_valid_q  <= 1'b0;
-      close_valid_q <= 1'b0;
+      wr_valid_reg    <= 1'b0;
+      open_valid_reg  <= 1'b0;
+      close_valid_reg <= 1'b0;
     end else begin
-      wr_valid_q    <= ~compress_idle;
-      open_valid_q  <= round_load & seg_start;
-      close_valid_q <= close_now;
+      wr_valid_reg    <= ~compress_idle;
+      open_valid_reg  <= round_load & seg_start;
+      close_valid_reg <= close_now;
     end
   end
 
   // store write
   always @(posedge clk) begin
     if (!compress_idle) begin
-      wr_slot_q  <= cur_seq[SLOT_W-1:0];
-      wr_round_q <= cur_round;
-      wr_stab_q  <= pick_stab;
+      wr_slot_reg  <= cur_seq_reg[SLOT_W-1:0];
+      wr_round_reg <= cur_round_reg;
+      wr_stab_reg  <= pick_stab;
     end
   end
 
   // segment open
   always @(posedge clk) begin
     if (round_load & seg_start) begin
-      open_seq_q   <= next_seq;
-      open_first_q <= exp_start;
-      open_index_q <= next_index;
-      open_ws_q    <= exp_start ? head_ws : exp_ws;
-      open_wt_q    <= exp_start ? head_wt : exp_wt;
+      open_seq_reg   <= load_seq_reg;
+      open_first_reg <= exp_start_reg;
+      open_index_reg <= load_index_reg;
+      open_ws_reg    <= exp_start_reg ? head_ws : exp_ws_reg;
+      open_wt_reg    <= exp_start_reg ? head_wt : exp_wt_reg;
     end
   end
 
   // segment close
   always @(posedge clk) begin
     if (close_now) begin
-      close_seq_q      <= cur_seq;
-      close_rounds_q   <= cur_round + 1'b1;
-      close_last_q     <= cur_last;
-      close_protocol_q <= cur_protocol;
+      close_seq_reg      <= cur_seq_reg;
+      close_rounds_reg   <= cur_round_reg + 1'b1;
+      close_last_reg     <= cur_last_reg;
+      close_protocol_reg <= cur_protocol_reg;
     end
   end
 
-  assign store_open_valid   = open_valid_q;
-  assign store_open_slot    = open_seq_q[SLOT_W-1:0];
-  assign store_wr_valid     = wr_valid_q;
-  assign store_wr_slot      = wr_slot_q;
-  assign store_wr_round     = wr_round_q;
-  assign store_wr_stab      = wr_stab_q;
+  assign store_open_valid   = open_valid_reg;
+  assign store_open_slot    = open_seq_reg[SLOT_W-1:0];
+  assign store_wr_valid     = wr_valid_reg;
+  assign store_wr_slot      = wr_slot_reg;
+  assign store_wr_round     = wr_round_reg;
+  assign store_wr_stab      = wr_stab_reg;
 
-  assign seg_open_valid     = open_valid_q;
-  assign seg_open_seq       = open_seq_q;
-  assign seg_open_first     = open_first_q;
-  assign seg_open_index     = open_index_q;
-  assign seg_open_ws        = open_ws_q;
-  assign seg_open_wt        = open_wt_q;
+  assign seg_open_valid     = open_valid_reg;
+  assign seg_open_seq       = open_seq_reg;
+  assign seg_open_first     = open_first_reg;
+  assign seg_open_index     = open_index_reg;
+  assign seg_open_ws        = open_ws_reg;
+  assign seg_open_wt        = open_wt_reg;
 
-  assign seg_close_valid    = close_valid_q;
-  assign seg_close_seq      = close_seq_q;
-  assign seg_close_rounds   = close_rounds_q;
-  assign seg_close_last     = close_last_q;
-  assign seg_close_protocol = close_protocol_q;
+  assign seg_close_valid    = close_valid_reg;
+  assign seg_close_seq      = close_seq_reg;
+  assign seg_close_rounds   = close_rounds_reg;
+  assign seg_close_last     = close_last_reg;
+  assign seg_close_protocol = close_protocol_reg;
 
 endmodule

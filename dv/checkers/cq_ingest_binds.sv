@@ -13,7 +13,7 @@ bind cq_syn_ingest cq_ingest_checker #(
     .s_syn_tready    (s_syn_tready),
     .enable          (enable),
     .slot_free       (slot_free),
-    .skid_count      (skid_count),
+    .skid_count      (skid_count_reg),
     .skid_push       (skid_push),
     .skid_pop        (skid_pop),
     .store_open_valid(store_open_valid),

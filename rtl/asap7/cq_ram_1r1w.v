@@ -6,13 +6,13 @@ module cq_ram_1r1w #(
     parameter integer WIDTH = 32,
     parameter integer DEPTH = 256
 ) (
-    input                      clk,
-    input                      re,
-    input  [$clog2(DEPTH)-1:0] raddr,
-    output [        WIDTH-1:0] rdata,
-    input                      we,
-    input  [$clog2(DEPTH)-1:0] waddr,
-    input  [        WIDTH-1:0] wdata
+    input  wire                     clk,
+    input  wire                     re,
+    input  wire [$clog2(DEPTH)-1:0] raddr,
+    output wire [        WIDTH-1:0] rdata,
+    input  wire                     we,
+    input  wire [$clog2(DEPTH)-1:0] waddr,
+    input  wire [        WIDTH-1:0] wdata
 );
 
   localparam integer ADDR_W = $clog2(DEPTH);
@@ -73,16 +73,16 @@ module cq_ram_1r1w #(
       // Flop array
       // ======================================================================
 
-      reg [WIDTH-1:0] mem     [0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_q;
+      reg [WIDTH-1:0] mem       [0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
 
       // read before write on a shared address
       always @(posedge clk) begin
         if (we) mem[waddr] <= wdata;
-        if (re) rdata_q <= mem[raddr];
+        if (re) rdata_reg <= mem[raddr];
       end
 
-      assign rdata = rdata_q;
+      assign rdata = rdata_reg;
 
     end else begin : g_macros
 
@@ -125,7 +125,7 @@ module cq_ram_1r1w #(
       // tiles
       wire [ROWS*PAD_W-1:0] row_rdata;
       wire [ROWS-1:0] row_pick;
-      reg [ROW_W-1:0] rd_row_q;
+      reg [ROW_W-1:0] rd_row_reg;
 
       genvar tile_row;
       genvar tile_col;
@@ -133,7 +133,7 @@ module cq_ram_1r1w #(
         wire tile_re = re && rrow == tile_row;
         wire tile_we = we && wrow == tile_row;
 
-        assign row_pick[tile_row] = (rd_row_q == tile_row);
+        assign row_pick[tile_row] = (rd_row_reg == tile_row);
 
         for (tile_col = 0; tile_col < COLS; tile_col = tile_col + 1) begin : g_col
           wire [MACRO_WIDTH-1:0] tile_wdata = wdata_pad[tile_col*MACRO_WIDTH+:MACRO_WIDTH];
@@ -191,7 +191,7 @@ module cq_ram_1r1w #(
 
       // read row
       always @(posedge clk) begin
-        if (re) rd_row_q <= rrow;
+        if (re) rd_row_reg <= rrow;
       end
 
       /* verilator lint_off UNUSEDSIGNAL */

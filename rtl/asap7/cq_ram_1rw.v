@@ -6,12 +6,12 @@ module cq_ram_1rw #(
     parameter integer WIDTH = 32,
     parameter integer DEPTH = 256
 ) (
-    input                      clk,
-    input                      en,
-    input                      we,
-    input  [$clog2(DEPTH)-1:0] addr,
-    input  [        WIDTH-1:0] wdata,
-    output [        WIDTH-1:0] rdata
+    input  wire                     clk,
+    input  wire                     en,
+    input  wire                     we,
+    input  wire [$clog2(DEPTH)-1:0] addr,
+    input  wire [        WIDTH-1:0] wdata,
+    output wire [        WIDTH-1:0] rdata
 );
 
   localparam integer ADDR_W = $clog2(DEPTH);
@@ -90,17 +90,17 @@ module cq_ram_1rw #(
       // Flop array
       // ======================================================================
 
-      reg [WIDTH-1:0] mem     [0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_q;
+      reg [WIDTH-1:0] mem       [0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
 
       always @(posedge clk) begin
         if (en) begin
           if (we) mem[addr] <= wdata;
-          else rdata_q <= mem[addr];
+          else rdata_reg <= mem[addr];
         end
       end
 
-      assign rdata = rdata_q;
+      assign rdata = rdata_reg;
 
     end else begin : g_macros
 
@@ -139,14 +139,14 @@ module cq_ram_1rw #(
       // tiles
       wire [ROWS*PAD_W-1:0] row_rdata;
       wire [ROWS-1:0] row_pick;
-      reg [ROW_W-1:0] rd_row_q;
+      reg [ROW_W-1:0] rd_row_reg;
 
       genvar tile_row;
       genvar tile_col;
       for (tile_row = 0; tile_row < ROWS; tile_row = tile_row + 1) begin : g_row
         wire tile_en = en && row == tile_row;
 
-        assign row_pick[tile_row] = (rd_row_q == tile_row);
+        assign row_pick[tile_row] = (rd_row_reg == tile_row);
 
         for (tile_col = 0; tile_col < COLS; tile_col = tile_col + 1) begin : g_col
           wire [MACRO_WIDTH-1:0] tile_wdata = wdata_pad[tile_col*MACRO_WIDTH+:MACRO_WIDTH];
@@ -255,7 +255,7 @@ module cq_ram_1rw #(
 
       // read row
       always @(posedge clk) begin
-        if (en && !we) rd_row_q <= row;
+        if (en && !we) rd_row_reg <= row;
       end
 
       // A write cycle leaves the read data unchanged.
