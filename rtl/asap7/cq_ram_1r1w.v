@@ -20,9 +20,8 @@ module cq_ram_1r1w #(
   // ==========================================================================
   // Macro catalogue
   // ==========================================================================
-  // The cost of a tiling is the footprint of its macros in um2, each taken
-  // from its LEF size grown by the platform's default 10 um placement halo
-  // on every side, so a few large macros win over many small ones.
+  // Footprints are in um2, each the LEF size of the macro grown on every
+  // side by the 2 um placement halo that the layout uses.
 
   localparam integer NUM_KINDS = 3;
 
@@ -54,9 +53,9 @@ module cq_ram_1r1w #(
     input integer kind;
     begin
       case (kind)
-        0: kind_footprint = 960;
-        1: kind_footprint = 1361;
-        2: kind_footprint = 1520;
+        0: kind_footprint = 210;
+        1: kind_footprint = 396;
+        2: kind_footprint = 465;
         default: kind_footprint = 0;
       endcase
     end

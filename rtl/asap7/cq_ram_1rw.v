@@ -19,9 +19,8 @@ module cq_ram_1rw #(
   // ==========================================================================
   // Macro catalogue
   // ==========================================================================
-  // The cost of a tiling is the footprint of its macros in um2, each taken
-  // from its LEF size grown by the platform's default 10 um placement halo
-  // on every side, so a few large macros win over many small ones.
+  // Footprints are in um2, each the LEF size of the macro grown on every
+  // side by the 2 um placement halo that the layout uses.
 
   localparam integer NUM_KINDS = 9;
 
@@ -65,15 +64,15 @@ module cq_ram_1rw #(
     input integer kind;
     begin
       case (kind)
-        0: kind_footprint = 796;
-        1: kind_footprint = 861;
-        2: kind_footprint = 900;
-        3: kind_footprint = 1528;
-        4: kind_footprint = 1758;
-        5: kind_footprint = 1794;
-        6: kind_footprint = 3557;
-        7: kind_footprint = 5538;
-        8: kind_footprint = 7526;
+        0: kind_footprint = 145;
+        1: kind_footprint = 171;
+        2: kind_footprint = 186;
+        3: kind_footprint = 530;
+        4: kind_footprint = 569;
+        5: kind_footprint = 595;
+        6: kind_footprint = 1892;
+        7: kind_footprint = 3278;
+        8: kind_footprint = 4151;
         default: kind_footprint = 0;
       endcase
     end
