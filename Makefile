@@ -39,6 +39,13 @@ SLANG_WAIVERS   := lint/slang.f
 VERILATOR_LINT   = $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS)
 SLANG_LINT       = $(SLANG) --quiet -Werror --top $(TOP) -f $(SLANG_WAIVERS)
 
+# Verible formatting and style of every RTL file
+VERIBLE_FORMAT  ?= verible-verilog-format
+VERIBLE_LINT    ?= verible-verilog-lint
+VERIBLE_FLAGS   := lint/verible_format.flags
+VERIBLE_RULES   := lint/verible_lint.rules
+VERIBLE_FILES    = $(sort $(wildcard rtl/*.v rtl/asap7/*.v))
+
 # ----------------------------------------------------------------------------
 # Helpers
 # ----------------------------------------------------------------------------
@@ -63,12 +70,12 @@ define require_macros
 	$(call require_files,$(ASAP7_MACRO_LIBS))
 endef
 
-.PHONY: ci tools-check lint lint-verilator lint-slang test perf model-test formal coverage mutants elab synth clean help \
+.PHONY: ci tools-check lint lint-verilator lint-slang lint-format lint-verible test perf model-test formal coverage mutants elab synth clean help \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7
 
 help:
-	@echo "make lint   Verilator and slang lint of every shipped build"
+	@echo "make lint   Verilator and slang lint of every shipped build, Verible format and lint"
 	@echo "make test   testbenches (dv/Makefile) and the measured targets"
 	@echo "make perf   throughput, latency, burst and low-weight targets at D=17"
 	@echo "make elab   synthesis lint: latches, loops, undriven and multiple drivers"
@@ -92,13 +99,13 @@ ci:
 	exit $$status
 
 tools-check:
-	$(call require_tools,$(VERILATOR) $(SLANG) $(PYTHON) $(TEAM_TOOLS))
-	@echo "tools found: $(VERILATOR) $(SLANG) $(PYTHON) $(TEAM_TOOLS)"
+	$(call require_tools,$(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(VERIBLE_LINT) $(PYTHON) $(TEAM_TOOLS))
+	@echo "tools found: $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(VERIBLE_LINT) $(PYTHON) $(TEAM_TOOLS)"
 
 # ============================================================================
 # Lint
 # ============================================================================
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format lint-verible
 
 lint-verilator: $(BUILDS:%=lint-verilator-%) lint-verilator-asap7
 lint-slang: $(BUILDS:%=lint-slang-%) lint-slang-asap7
@@ -140,6 +147,39 @@ lint-slang-asap7: $(MACRO_STUBS)
 	@$(SLANG_LINT) $(addprefix -G ,$(PARAMS_d17)) -f $(ASAP7_LIST) $(MACRO_STUBS) \
 	  > $(LINT_DIR)/slang_asap7.log 2>&1 \
 	  || { cat $(LINT_DIR)/slang_asap7.log; exit 1; }
+
+# Verible prints nothing for a file that passes. A file it cannot parse
+# still exits 0 from the format check, so any output counts as a failure.
+lint-format:
+	$(call require_tools,$(VERIBLE_FORMAT))
+	$(call require_files,$(VERIBLE_FLAGS))
+	@test -n "$(VERIBLE_FILES)" || { echo "error: no RTL file for the format check"; exit 1; }
+	@mkdir -p $(LINT_DIR)
+	@echo "verible format check ($(words $(VERIBLE_FILES)) files)"
+	@rm -f $(LINT_DIR)/verible_format.log; failed=""; \
+	for file in $(VERIBLE_FILES); do \
+	  output=$$($(VERIBLE_FORMAT) --flagfile=$(VERIBLE_FLAGS) --verify $$file 2>&1); \
+	  status=$$?; \
+	  if [ $$status -ne 0 ] || [ -n "$$output" ]; then \
+	    failed="$$failed $$file"; \
+	    echo "$$file: exit $$status $$output" >> $(LINT_DIR)/verible_format.log; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then \
+	  echo "error: not in Verible format (details in $(LINT_DIR)/verible_format.log):"; \
+	  for file in $$failed; do echo "  $$file"; done; \
+	  exit 1; \
+	fi
+
+lint-verible:
+	$(call require_tools,$(VERIBLE_LINT))
+	$(call require_files,$(VERIBLE_RULES))
+	@test -n "$(VERIBLE_FILES)" || { echo "error: no RTL file for Verible lint"; exit 1; }
+	@mkdir -p $(LINT_DIR)
+	@echo "verible lint ($(words $(VERIBLE_FILES)) files)"
+	@$(VERIBLE_LINT) --rules_config=$(VERIBLE_RULES) $(VERIBLE_FILES) \
+	  > $(LINT_DIR)/verible_lint.log 2>&1 \
+	  || { cat $(LINT_DIR)/verible_lint.log; exit 1; }
 
 # Port-only macro modules for lint, made from the macros' Liberty files
 $(MACRO_STUBS): syn/liberty_stubs.py $(ASAP7_RAM_FILES)
