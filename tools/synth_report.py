@@ -123,6 +123,58 @@ def parse_layout_estimate(path):
     return margin if match.group(4) == "met with" else -margin
 
 
+def parse_worst_paths(path):
+    """Start, end and slack of each path of report_checks, in report order."""
+    paths = []
+    lines = read_text(path).splitlines()
+    for index, line in enumerate(lines):
+        match = re.match(r"^Endpoint (\S+), slack (\S+)$", line)
+        if not match:
+            continue
+        start = None
+        for follow in lines[index + 1:index + 3]:
+            found = re.match(r"^Startpoint (\S+), ", follow)
+            if found:
+                start = found.group(1)
+                break
+        if start is None:
+            raise ReportError(f"{path}:{index + 1}: endpoint without a startpoint line")
+        paths.append({"start": start, "end": match.group(1), "slack": float(match.group(2))})
+    if not paths:
+        raise ReportError(f"{path}: no path")
+    return sorted(paths, key=lambda path: path["slack"])
+
+
+def unit_of(name):
+    """Same rule as synth.tcl: the first instance whose name begins with u_."""
+    parts = name.split(".")
+    if len(parts) < 2:
+        return "top"
+    for index, part in enumerate(parts[:-1]):
+        if part.startswith("u_"):
+            return ".".join(parts[:index + 1])
+    return parts[0]
+
+
+def netlist_macros(path, macros):
+    """Macro instances of the flat netlist, counted by unit and by kind."""
+    if not macros:
+        raise ReportError("no macro names given, so macros cannot be counted by unit")
+    pattern = re.compile(r"^\s*(%s)\s+(\\\S+|[A-Za-z_]\S*)\s*\(" %
+                         "|".join(re.escape(macro) for macro in macros))
+    by_unit = {}
+    by_kind = {}
+    for line in read_text(path).splitlines():
+        match = pattern.match(line)
+        if not match:
+            continue
+        kind, name = match.group(1), match.group(2).lstrip("\\")
+        unit = unit_of(name)
+        by_unit[unit] = by_unit.get(unit, 0) + 1
+        by_kind[kind] = by_kind.get(kind, 0) + 1
+    return by_unit, by_kind
+
+
 def parse_outputs(path):
     text = read_text(path)
     match = re.search(r"^Endpoint (\S+), slack (\S+), from (\S+)$", text, re.MULTILINE)
@@ -207,6 +259,13 @@ def main():
     parser.add_argument("--log", required=True, help="log of the synthesis run")
     parser.add_argument("--liberty", nargs="*", default=[], help="all libraries read")
     parser.add_argument("--macros", nargs="*", default=[], help="macro cell names")
+    parser.add_argument("--slice-instance", default=None,
+                        help="instance name of an engine slice unit (last name of its path)")
+    parser.add_argument("--slice-macro-limit", type=int, default=None,
+                        help="most macros in any engine slice")
+    parser.add_argument("--macro-limit", type=int, default=None, help="most macros in the design")
+    parser.add_argument("--worst-paths", type=int, default=5,
+                        help="worst paths of the unbuffered timing to list")
     parser.add_argument("--allow-sdc-warnings", action="store_true",
                         help="for a unit built alone under the top's constraints")
     args = parser.parse_args()
@@ -218,9 +277,11 @@ def main():
         cells, chip_area = parse_cell_usage(os.path.join(args.out, "cells.rpt"))
         units = parse_units(os.path.join(args.out, "units.rpt"))
         outputs = parse_outputs(os.path.join(args.out, "outputs.rpt"))
+        worst_paths = parse_worst_paths(os.path.join(args.out, "worst_paths.rpt"))
         estimate_slack = parse_layout_estimate(args.log)
         read_text(os.path.join(args.out, "estimate.rpt"))
-        read_text(os.path.join(args.out, f"{args.top}.v"))
+        unit_macros, netlist_kinds = netlist_macros(os.path.join(args.out, f"{args.top}.v"),
+                                                    args.macros)
         dividers, reference_latches = reference_findings(os.path.join(args.out, "reference.json"))
         latch_types = liberty_latch_cells(args.liberty)
         log_errors, log_latches = log_findings(args.log, args.allow_sdc_warnings)
@@ -253,6 +314,29 @@ def main():
             failures.append(f"macro {macro}: {summary['macros'][macro]} registers-side, "
                             f"{cells.get(macro, 0)} in the cell table")
 
+    # Macros by unit: the netlist against the summary, then the limits
+    for macro in args.macros:
+        if netlist_kinds.get(macro, 0) != summary["macros"].get(macro, 0):
+            failures.append(f"macro {macro}: {netlist_kinds.get(macro, 0)} in the netlist, "
+                            f"{summary['macros'].get(macro, 0)} in the summary")
+    unit_names = {unit["unit"] for unit in units}
+    for unit in sorted(set(unit_macros) - unit_names):
+        failures.append(f"macros of unit {unit} ({unit_macros[unit]}), which units.rpt does not list")
+    if args.slice_instance is not None or args.slice_macro_limit is not None:
+        if args.slice_instance is None or args.slice_macro_limit is None:
+            failures.append("--slice-instance and --slice-macro-limit go together")
+        else:
+            slices = [name for name in unit_names
+                      if name.split(".")[-1] == args.slice_instance]
+            if not slices:
+                failures.append(f"no unit named {args.slice_instance}, so no slice was counted")
+            for name in sorted(slices):
+                if unit_macros.get(name, 0) > args.slice_macro_limit:
+                    failures.append(f"unit {name} holds {unit_macros.get(name, 0)} macros, "
+                                    f"over the slice limit of {args.slice_macro_limit}")
+    if args.macro_limit is not None and macro_total > args.macro_limit:
+        failures.append(f"the design holds {macro_total} macros, over the limit of {args.macro_limit}")
+
     print(f"synthesis of {summary['top']} ({summary.get('parameters', '')}), "
           f"period {summary['period']:.0f} ps")
     print(f"  slack, layout estimate      {estimate_slack:10.1f} ps (buffered wide nets, FLOW-040)")
@@ -267,15 +351,32 @@ def main():
         if count:
             print(f"    {macro:<26s}{count:6d}")
     print(f"  self-check                  {summary['self_check']}")
+    limits = []
+    if args.slice_macro_limit is not None:
+        limits.append(f"at most {args.slice_macro_limit} in a slice")
+    if args.macro_limit is not None:
+        limits.append(f"at most {args.macro_limit} in all")
+    # units.rpt counts the macros among the registers
+    print("  flops and macros by unit" + (f" ({', '.join(limits)})" if limits else ""))
+    print(f"    {'unit':<24s}{'flops':>10s}{'macros':>8s}")
+    for unit in units:
+        macros = unit_macros.get(unit["unit"], 0)
+        print(f"    {unit['unit']:<24s}{unit['registers'] - macros:10d}{macros:8d}")
+    print(f"    {'all':<24s}{sum(unit['registers'] for unit in units) - macro_total:10d}"
+          f"{macro_total:8d}")
     print("  worst path by unit (slack ps, same timing as the worst negative slack)")
     for unit in units + [outputs]:
         print(f"    {unit['unit']:<24s}{unit['slack']:9.1f}  {unit['start']} -> {unit['end']}")
+    print(f"  worst {min(args.worst_paths, len(worst_paths))} paths (slack ps, same timing)")
+    for path in worst_paths[:args.worst_paths]:
+        print(f"    {path['slack']:9.1f}  {path['start']} -> {path['end']}")
 
     if failures:
         for failure in failures:
             print(f"synthesis check: FAIL: {failure}")
         return 1
-    print("synthesis check: PASS (no divider, no latch, every report section read)")
+    print("synthesis check: PASS (no divider, no latch, macros within their limits, "
+          "every report section read)")
     return 0
 
 
