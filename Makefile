@@ -256,6 +256,12 @@ SYNTH_DIR     := $(BUILD_DIR)/synth
 SYNTH_PARAMS  := D=17 CHECK_TYPE=0 NUM_ENGINES=4
 SYNTH_SDC     := syn/cq_decoder.sdc
 
+# Macro limits of the specification (RAM map and access schedule): an
+# engine slice is one u_engine instance with everything below it.
+SYNTH_SLICE_INSTANCE := u_engine
+SYNTH_SLICE_MACROS   := 64
+SYNTH_DESIGN_MACROS  := 300
+
 synth:
 	$(call require_tools,$(SYNTH) $(PYTHON))
 	$(call require_macros)
@@ -271,6 +277,8 @@ synth:
 	  || { tail -n 40 $(SYNTH_DIR)/synth.log; echo "error: synthesis failed"; exit 1; }
 	@$(PYTHON) $(SYNTH_REPORT) --out $(SYNTH_DIR) --top $(TOP) --log $(SYNTH_DIR)/synth.log \
 	  --liberty $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS) --macros $(ASAP7_MACROS) \
+	  --slice-instance $(SYNTH_SLICE_INSTANCE) --slice-macro-limit $(SYNTH_SLICE_MACROS) \
+	  --macro-limit $(SYNTH_DESIGN_MACROS) \
 	  | tee $(SYNTH_DIR)/summary.rpt
 
 clean:
