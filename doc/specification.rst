@@ -539,7 +539,9 @@ RAMs are instantiated only through ``cq_ram_1rw`` (one port) and
 ``cq_ram_1r1w`` (one read and one write port), with parameters ``WIDTH``
 and ``DEPTH``. Read data appears in the cycle after the read and is held
 until the next read. A 1R1W read of the address written in the same cycle
-returns the old data. Contents are not reset.
+returns the old data. Contents are not reset. The ASAP7 views keep this promise with
+a capture register behind the macros, because a macro drives its read data
+only in the cycle after the read.
 
 .. code-block:: verilog
 

@@ -205,7 +205,18 @@ module cq_ram_1r1w #(
         end
       end
 
-      assign rdata = rdata_pad[WIDTH-1:0];
+      // The macros drive their output only in the cycle after a read, so
+      // the word is captured then and held for later cycles, as the
+      // behavioural view does.
+      reg             read_done_reg;
+      reg [WIDTH-1:0] held_reg;
+
+      always @(posedge clk) begin
+        read_done_reg <= re;
+        if (read_done_reg) held_reg <= rdata_pad[WIDTH-1:0];
+      end
+
+      assign rdata = read_done_reg ? rdata_pad[WIDTH-1:0] : held_reg;
 
     end
   endgenerate
