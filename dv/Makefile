@@ -153,6 +153,23 @@ endef
 
 $(foreach r,$(RUNS),$(eval $(call run_rule,$(r))))
 
+# ASAP7 RAM views on the macro models, whose read data is valid for one
+# cycle only
+RAM_BIN     := $(BUILD)/ram/Vtb_ram_views
+RAM_SOURCES  = $(DV_DIR)/ram/tb_ram_views.sv $(wildcard $(ROOT)/rtl/asap7/*.v) $(wildcard $(DV_DIR)/models/*.v)
+
+$(RAM_BIN): $(RAM_SOURCES) $(ROOT)/rtl/cq_ram_tiling.vh
+	@mkdir -p $(BUILD)/ram
+	cd $(ROOT) && $(VERILATOR) --binary --timing -Wno-fatal -x-assign unique --x-initial unique \
+	  --build-jobs 4 -Irtl --top-module tb_ram_views --Mdir $(BUILD)/ram $(RAM_SOURCES) \
+	  > $(BUILD)/ram.build.log 2>&1 || (tail -40 $(BUILD)/ram.build.log; exit 1)
+
+$(BUILD)/logs/ram_views.log: $(RAM_BIN) FORCE
+	@mkdir -p $(BUILD)/logs
+	@echo "run ram_views"
+	@cd $(BUILD)/logs && timeout 300 $(RAM_BIN) +verilator+rand+reset+2 > $@ 2>&1; echo "exit $$?" >> $@
+	@grep -E '^(PASS|FAIL) ' $@ | sed 's/^/  ram_views: /' || true
+
 FORCE:
 
 # ----------------------------------------------------------------------------
@@ -164,7 +181,7 @@ FORCE:
 RUNS_D17   := $(foreach r,$(RUNS),$(if $(findstring _d17,$(r)),$(r)))
 RUNS_ORDER := $(RUNS_D17) $(filter-out $(RUNS_D17),$(RUNS))
 
-test: $(foreach r,$(RUNS_ORDER),$(BUILD)/logs/$(r).log)
+test: $(foreach r,$(RUNS_ORDER),$(BUILD)/logs/$(r).log) $(BUILD)/logs/ram_views.log
 	@$(DV_DIR)/summary.sh $^
 
 test-top: $(foreach r,$(filter top_%,$(RUNS)),$(BUILD)/logs/$(r).log)

@@ -25,11 +25,14 @@ module fakeram7_256x34 (
   reg [BITS-1:0] mem  [0:WORDS-1];
   reg [BITS-1:0] rd_q;
 
-  // Read data holds until the next read, and a write leaves it unchanged.
+  // Output is valid only in the cycle after an enabled cycle. A write
+  // returns the old word and an idle cycle leaves the output unknown.
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) mem[addr_in] <= wd_in;
-      else rd_q <= mem[addr_in];
+      rd_q <= mem[addr_in];
+    end else begin
+      rd_q <= {BITS{1'bx}};
     end
   end
 

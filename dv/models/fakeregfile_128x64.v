@@ -36,10 +36,12 @@ module fakeregfile_128x64 (
     if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
   end
 
-  // Read data holds until the next read. With one clock on both ports a
-  // read of the address being written returns the old word.
+  // Output is valid only in the cycle after a read and unknown otherwise.
+  // With one clock on both ports a read of the address being written
+  // returns the old word.
   always @(posedge rclk) begin
     if (ren_in) rd_q <= mem[raddr_in];
+    else rd_q <= {BITS{1'bx}};
   end
 
   assign rdata_out = rd_q;
