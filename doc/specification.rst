@@ -566,7 +566,7 @@ holds at most 64 macros. The decoder holds at most 300.
 Table                 Wrapper          Entries x bits         Macros
 ===================== ================ ====================== ===============================
 Node                  1RW              7,344 x 18             4 fakeram7_2048x39
-Cluster               1RW              1,024 x 85             4 fakeram7_256x256
+Cluster               1RW              1,024 x 85             3 fakeram7_2048x39
 Fusion list           1RW              7,344 x 30             4 fakeram7_2048x39
 Link                  1RW              7,344 x 14             4 fakeram7_2048x39
 Odd lists             2 x 1RW          2 x 2,048 x 10         2 fakeram7_2048x39
