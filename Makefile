@@ -4,6 +4,7 @@
 
 include tools/tools.mk
 include syn/asap7.mk
+include tools/pnr.mk
 
 .DEFAULT_GOAL := ci
 .DELETE_ON_ERROR:
@@ -64,6 +65,7 @@ define require_macros
 endef
 
 .PHONY: ci tools-check lint lint-verilator lint-slang test perf model-test formal coverage mutants elab synth clean help \
+        pnr pnr-unit \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7
 
@@ -73,6 +75,7 @@ help:
 	@echo "make perf   throughput, latency, burst and low-weight targets at D=17"
 	@echo "make elab   synthesis lint: latches, loops, undriven and multiple drivers"
 	@echo "make synth  synthesis at D=17 with four engines, ASAP7 slow corner"
+	@echo "make pnr    layout and equivalence of the stable units (UNIT=NAME for one)"
 	@echo "make formal    SymbiYosys proofs at D=3"
 	@echo "make coverage  line and branch coverage of the RTL"
 	@echo "make mutants   the mutant table against its tests"
@@ -232,6 +235,95 @@ synth:
 	@$(PYTHON) $(SYNTH_REPORT) --out $(SYNTH_DIR) --top $(TOP) --log $(SYNTH_DIR)/synth.log \
 	  --liberty $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS) --macros $(ASAP7_MACROS) \
 	  | tee $(SYNTH_DIR)/summary.rpt
+
+# ============================================================================
+# Layout
+# ============================================================================
+# Each unit is synthesized on its own, laid out by the stock flow at the
+# slow corner with hold at the fast one, checked from the flow's reports
+# and proved equal to its RTL. UNIT=NAME lays out one unit, which need not
+# be in the list. Every run starts from an empty folder.
+PNR_DIR       := $(BUILD_DIR)/pnr
+PNR_CONFIG    := pnr/config.mk
+PNR_SDC       := pnr/units.sdc
+PNR_CHECK     := pnr/check_layout.py
+PNR_PARAMS    := D=17
+PNR_UNITS     := cq_apb_regs cq_frame_out cq_commit_reorder cq_syn_ingest cq_defect_store
+PNR_CORES     ?= 2
+UNIT          ?=
+PNR_RUN_UNITS  = $(or $(UNIT),$(PNR_UNITS))
+FLOW_MAKEFILE := $(FLOW_HOME)/Makefile
+
+# One unit's folders
+pnr_dir         = $(abspath $(PNR_DIR)/$(1))
+pnr_flow_dir    = $(call pnr_dir,$(1))/flow
+pnr_results_dir = $(call pnr_flow_dir,$(1))/results/asap7/$(1)/base
+
+pnr:
+	$(call require_tools,$(SYNTH) $(PNR) $(EQUIV) $(PYTHON))
+	$(call require_macros)
+	$(call require_files,$(FLOW_MAKEFILE) $(PNR_CONFIG) $(PNR_SDC) $(PNR_CHECK))
+	@status=0; \
+	for unit in $(PNR_RUN_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	echo; \
+	$(PYTHON) $(PNR_CHECK) --table $(foreach unit,$(PNR_RUN_UNITS),$(call pnr_dir,$(unit))/layout.json) \
+	  | tee $(PNR_DIR)/summary.rpt || status=1; \
+	exit $$status
+
+# Steps of one unit: synthesis, layout, report check, equivalence. A failed
+# check does not stop the equivalence run, and status.txt records each.
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "error: pnr-unit needs UNIT=NAME"; exit 1; }
+	@dir=$(call pnr_dir,$(UNIT)); results=$(call pnr_results_dir,$(UNIT)); \
+	rm -rf $$dir; mkdir -p $$dir/synth $$results $$dir/equiv/in; \
+	start=$$(date +%s); status=0; \
+	echo "$(UNIT): synthesis ($(PNR_PARAMS)), log in $$dir/synth/synth.log"; \
+	$(call PNR_SYNTH,$$dir/synth,$(UNIT),$(ASAP7_LIST),$(PNR_PARAMS),$(PNR_SDC)) \
+	  > $$dir/synth/synth.log 2>&1 \
+	  || { tail -n 20 $$dir/synth/synth.log; echo "error: $(UNIT): synthesis failed"; \
+	       echo "layout not-run" > $$dir/status.txt; exit 1; }; \
+	macros="$$(grep -oE '\<fake(ram|regfile)[0-9]*_[0-9]+x[0-9]+\>' $$dir/synth/$(UNIT).v | sort -u | tr '\n' ' ')"; \
+	echo "$(UNIT): layout with macros: $${macros:-none}, log in $$dir/flow.log"; \
+	cp $$dir/synth/$(UNIT).v $$results/1_2_yosys.v; \
+	cp $(PNR_SDC) $$results/1_2_yosys.sdc; \
+	flow_start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(FLOW_MAKEFILE) finish \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(UNIT) WORK_HOME=$$dir/flow \
+	  SYNTH_NETLIST_FILES=$$dir/synth/$(UNIT).v MACRO_NAMES="$$macros" \
+	  NUM_CORES=$(PNR_CORES) $(PNR_FLOW_TOOLS) \
+	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
+	  > $$dir/flow.log 2>&1; flow_status=$$?; \
+	flow_seconds=$$(( $$(date +%s) - flow_start )); \
+	if [ $$flow_status -ne 0 ]; then \
+	  tail -n 30 $$dir/flow.log; echo "error: $(UNIT): layout flow failed"; \
+	  layout=failed; status=1; \
+	elif $(PYTHON) $(PNR_CHECK) --unit $(UNIT) --json $$dir/layout.json \
+	    --reports $$dir/flow/reports/asap7/$(UNIT)/base --logs $$dir/flow/logs/asap7/$(UNIT)/base \
+	    --results $$results; then \
+	  layout=met; \
+	else \
+	  layout=unmet; status=1; \
+	fi; \
+	equivalence=not-run; \
+	if [ -s $$results/6_final.v ]; then \
+	  echo "$(UNIT): equivalence of the routed netlist, log in $$dir/equiv/equiv.log"; \
+	  cp $$results/6_final.v $$dir/equiv/in/net.v; \
+	  cp -r $$dir/synth/stages $$dir/equiv/in/stages; \
+	  if $(call PNR_REF,$$dir/equiv/in,$(UNIT),$(ASAP7_LIST),$(PNR_PARAMS)) > $$dir/equiv/ref.log 2>&1 \
+	     && $(call PNR_EQUIV_JOB,$$dir/equiv/job.yaml,$(UNIT),$$dir/equiv/in/findings.txt) \
+	     && ( cd $$dir/equiv && $(call PNR_EQUIV,job.yaml) > run.log 2>&1 ); then \
+	    equivalence=proved; \
+	  else \
+	    equivalence=failed; status=1; tail -n 5 $$dir/equiv/ref.log $$dir/equiv/run.log 2>/dev/null; \
+	  fi; \
+	fi; \
+	seconds=$$(( $$(date +%s) - start )); \
+	printf "layout %s\nequivalence %s\nflow_seconds %s\nseconds %s\n" \
+	  $$layout $$equivalence $$flow_seconds $$seconds > $$dir/status.txt; \
+	echo "$(UNIT): layout $$layout, equivalence $$equivalence, $$seconds s"; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

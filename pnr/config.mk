@@ -1,0 +1,47 @@
+# ============================================================================
+# config.mk : layout settings shared by every unit
+# ============================================================================
+# The unit comes from the command line as DESIGN_NAME, with its netlist as
+# SYNTH_NETLIST_FILES and its macros as MACRO_NAMES (see the pnr target of
+# the top Makefile).
+
+PNR_CONFIG_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM          = asap7
+export DESIGN_NAME      ?= cq_apb_regs
+export DESIGN_NICKNAME   = $(DESIGN_NAME)
+export SDC_FILE          = $(PNR_CONFIG_DIR)/units.sdc
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+MACRO_NAMES             ?=
+export ADDITIONAL_LEFS   = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS   = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+# Setup is signed off at the slow corner and hold at the fast one. The
+# macros have one Liberty view, which serves both.
+export CORNER            = WC
+export CORNERS           = WC BC
+export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION  = 40
+export PLACE_DENSITY     = 0.60
+
+# ----------------------------------------------------------------------------
+# Hooks
+# ----------------------------------------------------------------------------
+export PRE_CTS_TCL           = $(PNR_CONFIG_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/signoff_report.tcl
