@@ -43,3 +43,19 @@ PNR_EQUIV_JOB = $(PYTHON) $(TOOLS_DIR)/equiv_job.py --top $(2) --inputs in \
 # Run in the folder of the job: the checker takes no input from its own
 # folder and follows no link.
 PNR_EQUIV = $(EQUIV_RUN) $(1)
+
+# ----------------------------------------------------------------------------
+# Gate-level runs of the decoder netlist
+# ----------------------------------------------------------------------------
+# Cell models without delays, written from the slow corner Liberty files,
+# for the build of the C++ testbench. Clock gates get none, and the netlist
+# has none.
+GATE_MODELS   = $(SYNTH) models $(addprefix --lib ,$(ASAP7_WC_LIBS)) -o $(1)
+
+# The C++ testbench through the simulator's Verilator-compatible front end
+GATE_VERILATE = $(SIM_VERILATE)
+
+# Four-state run from unknown values with the kit's cell models. Their
+# specify blocks are dropped, so the delayed copies of the pins follow the
+# pins.
+GATE_SIM      = $(SIM_RUN) -nospecify --threads 2 --top $(1)
