@@ -65,7 +65,7 @@ define require_macros
 endef
 
 .PHONY: ci tools-check lint lint-verilator lint-slang test perf model-test formal coverage mutants elab synth clean help \
-        pnr pnr-unit \
+        pnr pnr-unit gate gate-smoke gate-reset \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7
 
@@ -76,6 +76,7 @@ help:
 	@echo "make elab   synthesis lint: latches, loops, undriven and multiple drivers"
 	@echo "make synth  synthesis at D=17 with four engines, ASAP7 slow corner"
 	@echo "make pnr    layout and equivalence of the stable units (UNIT=NAME for one)"
+	@echo "make gate   decoder netlist: smoke test and reset from unknown state"
 	@echo "make formal    SymbiYosys proofs at D=3"
 	@echo "make coverage  line and branch coverage of the RTL"
 	@echo "make mutants   the mutant table against its tests"
@@ -324,6 +325,63 @@ pnr-unit:
 	  $$layout $$equivalence $$flow_seconds $$seconds > $$dir/status.txt; \
 	echo "$(UNIT): layout $$layout, equivalence $$equivalence, $$seconds s"; \
 	exit $$status
+
+# ============================================================================
+# Gate level
+# ============================================================================
+# The synthesized decoder at D = 17 runs one top-level test bit-exact
+# against the model, and from unknown state must leave reset with every
+# control output known. The bound checkers are left out, because they
+# read signals inside the units that the netlist does not keep.
+GATE_DIR          := $(BUILD_DIR)/gate
+GATE_NETLIST      := $(SYNTH_DIR)/$(TOP).v
+GATE_CELLS        := $(GATE_DIR)/cells.v
+GATE_KIT_CELLS     = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_$(ASAP7_VT)_TT_*.v)
+GATE_MACRO_MODELS  = $(addprefix dv/models/,$(addsuffix .v,$(ASAP7_MACROS)))
+GATE_RESET_TB     := pnr/tb_gate_reset.sv
+GATE_TEST         ?= smoke
+GATE_RTL           = $(filter rtl/%,$(shell cat $(ASAP7_LIST) 2>/dev/null)) $(wildcard rtl/*.vh)
+GATE_MODEL_SRCS    = $(filter-out %/cq_model_test.cpp,$(wildcard dv/model/*.cpp))
+GATE_CXX_FLAGS    := -std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/tb) -I$(abspath include) \
+                     -DCQ_D=17 -DCQ_CHECK_TYPE=0 -DCQ_MAX_DEFECTS=1024 -DCQ_NUM_ENGINES=4 -DCQ_RING_SLOTS=8
+GATE_VFLAGS       := --cc --exe --build -Wno-fatal -x-assign unique --x-initial unique --build-jobs 2 \
+                     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+
+gate: gate-smoke gate-reset
+
+$(GATE_NETLIST): $(GATE_RTL) $(ASAP7_LIST) $(SYNTH_SDC)
+	$(MAKE) --no-print-directory synth
+
+$(GATE_CELLS): $(ASAP7_WC_LIBS)
+	$(call require_tools,$(SYNTH))
+	@mkdir -p $(dir $@)
+	$(call GATE_MODELS,$@) > $(GATE_DIR)/cells.log 2>&1 || { cat $(GATE_DIR)/cells.log; exit 1; }
+
+gate-smoke: $(GATE_NETLIST) $(GATE_CELLS)
+	$(call require_tools,$(SIM))
+	$(call require_macros)
+	$(call require_files,$(GATE_MACRO_MODELS) dv/tb/bench.cpp dv/tb/tests.cpp dv/summary.sh)
+	@rm -rf $(GATE_DIR)/smoke; mkdir -p $(GATE_DIR)/smoke
+	@echo "gate-level $(GATE_TEST) test of $(GATE_NETLIST), log in $(GATE_DIR)/smoke"
+	@$(GATE_VERILATE) $(GATE_VFLAGS) --top-module $(TOP) --Mdir $(GATE_DIR)/smoke -CFLAGS "$(GATE_CXX_FLAGS)" \
+	  $(GATE_NETLIST) $(GATE_CELLS) $(GATE_MACRO_MODELS) dv/tb/bench.cpp dv/tb/tests.cpp $(GATE_MODEL_SRCS) \
+	  > $(GATE_DIR)/smoke/build.log 2>&1 || { tail -n 40 $(GATE_DIR)/smoke/build.log; exit 1; }
+	@cd $(GATE_DIR)/smoke && ./V$(TOP) +verilator+rand+reset+2 +cases=$(abspath dv/tests/cases) \
+	  +test=$(GATE_TEST) > run.log 2>&1; echo "exit $$?" >> run.log
+	@dv/summary.sh $(GATE_DIR)/smoke/run.log
+
+gate-reset: $(GATE_NETLIST)
+	$(call require_tools,$(SIM))
+	$(call require_macros)
+	$(call require_files,$(GATE_RESET_TB) $(GATE_KIT_CELLS) $(GATE_MACRO_MODELS))
+	@rm -rf $(GATE_DIR)/reset; mkdir -p $(GATE_DIR)/reset
+	@echo "gate-level reset from unknown state, log in $(GATE_DIR)/reset/run.log"
+	@cd $(GATE_DIR)/reset && $(call GATE_SIM,tb_gate_reset) $(abspath $(GATE_RESET_TB) $(GATE_NETLIST)) \
+	  $(GATE_KIT_CELLS) $(abspath $(GATE_MACRO_MODELS)) > run.log 2>&1 \
+	  || { tail -n 20 run.log; echo "error: gate-level reset run failed"; exit 1; }
+	@grep -q '^PASS gate_reset' $(GATE_DIR)/reset/run.log \
+	  || { tail -n 20 $(GATE_DIR)/reset/run.log; echo "error: no pass line in the reset run"; exit 1; }
+	@grep '^PASS gate_reset' $(GATE_DIR)/reset/run.log
 
 clean:
 	rm -rf $(BUILD_DIR)
