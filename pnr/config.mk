@@ -21,7 +21,10 @@ export SDC_FILE          = $(PNR_CONFIG_DIR)/units.sdc
 MACRO_NAMES             ?=
 export ADDITIONAL_LEFS   = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS   = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+# Macros are placed in columns by a script (pnr/macro_columns.tcl),
+# because the macro placer put their pins off the routing tracks.
 export MACRO_PLACE_HALO  = 2 2
+export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/macro_columns.tcl
 export GDS_ALLOW_EMPTY   = fake.*
 
 # ----------------------------------------------------------------------------
@@ -39,6 +42,14 @@ export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.60
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+# Hold is repaired to 10 ps rather than to zero. The last repair runs on
+# global routes, and detailed routing then took up to a few ps of hold
+# slack at the fast corner.
+export HOLD_SLACK_MARGIN = 10
 
 # ----------------------------------------------------------------------------
 # Hooks

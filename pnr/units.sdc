@@ -10,7 +10,8 @@
 # Budget
 # ----------------------------------------------------------------------------
 set clock_period      2500
-set clock_uncertainty 50
+set setup_uncertainty 50
+set hold_uncertainty  20
 set input_delay_max   750
 set input_delay_min   50
 set output_delay_max  750
@@ -23,8 +24,11 @@ set reset_port        rst_n
 # ----------------------------------------------------------------------------
 # Clock
 # ----------------------------------------------------------------------------
+# After clock tree synthesis the propagated clock carries the skew, so hold
+# keeps 20 ps for variation while setup keeps 50 ps for jitter as well.
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty $clock_uncertainty [get_clocks clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # ----------------------------------------------------------------------------
 # Data inputs
