@@ -64,6 +64,47 @@ def count_route_drc(path):
     return count
 
 
+# Ports of the routed netlist, one name for each bit
+def read_ports(path):
+    ports = {}
+    for line in read_text(path).splitlines():
+        match = re.match(r"\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([\w$]+)\s*;", line)
+        if not match:
+            continue
+        direction, high, low, name = match.groups()
+        if high is None:
+            ports[name] = direction
+        else:
+            for bit in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
+                ports[f"{name}[{bit}]"] = direction
+    if not ports:
+        raise ReportError(f"{path}: no port declarations")
+    return ports
+
+
+# Every port but the clock has a minimum and a maximum delay in the final
+# constraints, the reset included.
+def check_port_delays(sdc_path, netlist_path):
+    ports = read_ports(netlist_path)
+    clocks = set()
+    delays = {}
+    for number, line in enumerate(read_text(sdc_path).splitlines(), 1):
+        clock = re.match(r"create_clock .*\[get_ports \{(.+?)\}\]", line)
+        if clock:
+            clocks.update(clock.group(1).split())
+        if not line.startswith(("set_input_delay", "set_output_delay")):
+            continue
+        match = re.fullmatch(r"set_(input|output)_delay \S+ -clock \[get_clocks \{clk\}\] "
+                             r"(-min|-max) -add_delay \[get_ports \{(.+)\}\]", line)
+        if not match:
+            raise ReportError(f"{sdc_path}:{number}: unparsed line: {line}")
+        for port in match.group(3).split():
+            delays.setdefault((match.group(1), port), set()).add(match.group(2))
+    missing = [f"{direction} {port}" for port, direction in sorted(ports.items())
+               if port not in clocks and delays.get((direction, port)) != {"-min", "-max"}]
+    return missing
+
+
 def read_metric(path, key):
     try:
         metrics = json.loads(read_text(path))
@@ -87,6 +128,8 @@ def check_unit(args):
         if not os.path.isfile(os.path.join(args.results, name)):
             raise ReportError(f"missing result: {os.path.join(args.results, name)}")
     figures["drc"] = drc
+    missing_delays = check_port_delays(os.path.join(args.results, "6_final.sdc"),
+                                       os.path.join(args.results, "6_final.v"))
 
     # Setup and hold are both met at both corners.
     unmet = []
@@ -94,6 +137,9 @@ def check_unit(args):
         unmet.append(f"{figures['nets_unrouted']:.0f} nets unrouted")
     if drc != 0:
         unmet.append(f"{drc} router DRC violations")
+    if missing_delays:
+        unmet.append(f"{len(missing_delays)} ports without a minimum and a maximum delay, "
+                     f"first {missing_delays[0]}")
     for check in ("setup", "hold"):
         for corner in ("WC", "BC"):
             wns = figures[f"{check}_wns_{corner}"]
