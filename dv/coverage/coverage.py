@@ -20,6 +20,8 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), 
 COVERAGE_DIR = os.path.join(ROOT, "dv", "coverage")
 DV_MAKEFILE = os.path.join(ROOT, "dv", "Makefile")
 EXCLUSIONS = os.path.join(COVERAGE_DIR, "exclusions.tsv")
+TEST_PLAN = os.path.join(ROOT, "doc", "test_plan.rst")
+COVER_REASONS = os.path.join(COVERAGE_DIR, "cover_reasons.tsv")
 DUMP_SOURCES = [os.path.join(COVERAGE_DIR, "cq_coverage_dump.sv"), os.path.join(COVERAGE_DIR, "cq_coverage_dump.cpp")]
 
 TARGET = 90.0
@@ -97,8 +99,16 @@ def parse_point(key):
     return fields
 
 
-# Cover properties of the bound checkers, by file and line
+# Cover properties of the bound checkers, by file and line, and by name. A
+# name is the label, with the index of its generate block where it has one.
 COVER_POINTS = {}
+COVER_NAMES = {}
+
+
+def cover_name(fields):
+    label = fields.get("o", "")
+    match = re.search(r"\[(\d+)\]\.%s$" % re.escape(label), fields.get("h", ""))
+    return "%s[%s]" % (label, match.group(1)) if match else label
 
 
 def read_points(path):
@@ -118,6 +128,8 @@ def read_points(path):
             if page.startswith("v_user"):
                 key = ("cover", os.path.normpath(fields["f"]), int(fields["l"]))
                 COVER_POINTS[key[1:]] = COVER_POINTS.get(key[1:], 0) + int(match.group(2))
+                name = cover_name(fields)
+                COVER_NAMES[name] = COVER_NAMES.get(name, 0) + int(match.group(2))
                 continue
             if not page.startswith("v_line") and not page.startswith("v_branch"):
                 continue
@@ -151,6 +163,73 @@ def read_exclusions(path):
             for line in range(int(first), int(last or first) + 1):
                 exclusions[(fields[0], line)] = fields[2]
     return exclusions
+
+
+def plan_points(path):
+    """Cover point names of the test plan, c_name or c_name[first..last]."""
+    if not os.path.exists(path):
+        fail("%s is missing" % path)
+    points = []
+    with open(path) as handle:
+        for text in handle:
+            for name, first, last in re.findall(r"``(c_[a-z0-9_]+)(?:\[(\d+)\.\.(\d+)\])?``", text):
+                if first:
+                    points.extend("%s[%d]" % (name, index) for index in range(int(first), int(last) + 1))
+                else:
+                    points.append(name)
+    if not points:
+        fail("%s lists no cover point" % path)
+    return list(dict.fromkeys(points))
+
+
+def read_cover_reasons(path):
+    reasons = {}
+    if not os.path.exists(path):
+        fail("%s is missing" % path)
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split("\t")
+            if fields[0] == "point":
+                continue
+            if len(fields) != 2 or not fields[1].strip():
+                fail("%s:%d: a row is the cover point and the reason" % (path, number))
+            reasons[fields[0]] = fields[1]
+    return reasons
+
+
+def plan_report(out_path):
+    """Lines on the plan's cover points, and whether every one is hit or has a reason."""
+    points = plan_points(TEST_PLAN)
+    reasons = read_cover_reasons(COVER_REASONS)
+    lines = ["", "Cover points of the test plan", ""]
+    lines.append("%-40s %10s  %s" % ("point", "hits", "result"))
+    bad = []
+    for name in points:
+        if name not in COVER_NAMES:
+            lines.append("%-40s %10s  %s" % (name, "-", "FAIL: not in the coverage data"))
+            bad.append(name)
+        elif COVER_NAMES[name] > 0:
+            lines.append("%-40s %10d  %s" % (name, COVER_NAMES[name], "hit"))
+        elif name in reasons:
+            lines.append("%-40s %10d  %s" % (name, 0, "not hit: " + reasons[name]))
+        else:
+            lines.append("%-40s %10d  %s" % (name, 0, "FAIL: not hit and no reason given"))
+            bad.append(name)
+    for name in sorted(set(reasons) - set(points)):
+        lines.append("%-40s %10s  %s" % (name, "-", "FAIL: reason for a point outside the plan"))
+        bad.append(name)
+    hit = sum(1 for name in points if COVER_NAMES.get(name, 0) > 0)
+    reasoned = sum(1 for name in points if COVER_NAMES.get(name, -1) == 0 and name in reasons)
+    lines.append("")
+    lines.append("plan cover points: %d of %d hit, %d not hit with a reason, %d failed" % (hit, len(points), reasoned, len(bad)))
+    text = "\n".join(lines) + "\n"
+    sys.stdout.write(text)
+    with open(out_path, "a") as handle:
+        handle.write(text)
+    return not bad
 
 
 def shipped_files():
@@ -320,6 +399,8 @@ def main():
     table = summarise(read_points(merged), exclusions)
     uncovered(table, os.path.join(args.build, "uncovered.txt"))
     report(table, verdicts, time.time() - begin, os.path.join(args.build, "report.txt"), exclusions)
+    if not plan_report(os.path.join(args.build, "report.txt")):
+        fail("a cover point of the test plan is neither hit nor given a reason")
     return 0
 
 
