@@ -7,27 +7,14 @@
 #include <cstdio>
 #include <sstream>
 
-#include "Vcq_decoder___024root.h"
+#include "Vcq_decoder__Dpi.h"
 #include "bits.h"
 #include "cq_regs.h"
 
 namespace {
 
-// ----------------------------------------------------------------------------
-// Engine completion probe
-// ----------------------------------------------------------------------------
-// Reads the per-engine result valid and sequence buses inside the top, where
-// this build has them, to see the order in which the engines finish.
-template <typename Root>
-auto probe_results(Root* root, int) -> decltype(root->cq_decoder__DOT__res_valid, root->cq_decoder__DOT__res_seq,
-                                                std::pair<uint32_t, uint64_t>()) {
-  return {static_cast<uint32_t>(root->cq_decoder__DOT__res_valid), static_cast<uint64_t>(root->cq_decoder__DOT__res_seq)};
-}
-
-template <typename Root>
-std::pair<uint32_t, uint64_t> probe_results(Root*, long) {
-  return {0xffffffffu, 0};
-}
+// The bench that is stepping receives the checkers' calls
+Bench* active_bench = nullptr;
 
 std::string hex(uint32_t value) {
   char text[16];
@@ -36,6 +23,33 @@ std::string hex(uint32_t value) {
 }
 
 }  // namespace
+
+// ============================================================================
+// Checker events
+// ============================================================================
+void cq_dv_engine_event(int kind, int seq) {
+  if (active_bench) active_bench->on_engine_event(kind, seq);
+}
+
+void cq_dv_peel_event(int kind) {
+  if (active_bench) active_bench->on_peel_event(kind);
+}
+
+// Results counted in the order the engines finish, the distance back from the
+// newest one taken modulo 2^16
+void Bench::on_engine_event(int kind, int seq) {
+  if (kind != 1) return;
+  uint16_t value = static_cast<uint16_t>(seq);
+  if (any_completion_ && static_cast<uint16_t>(newest_completion_ - value) < 0x8000 && value != newest_completion_) {
+    ++out_of_order_;
+  } else {
+    newest_completion_ = value;
+  }
+  any_completion_ = true;
+  ++engine_results_;
+}
+
+void Bench::on_peel_event(int kind) { peels_active_ += kind == 0 ? 1 : -1; }
 
 // ============================================================================
 // Construction
@@ -70,7 +84,9 @@ Bench::Bench(const Options& options, uint64_t seed)
 }
 
 Bench::~Bench() {
+  active_bench = this;
   if (dut_) dut_->final();
+  active_bench = nullptr;
 }
 
 // ============================================================================
@@ -185,6 +201,7 @@ void Bench::compute_expected() {
 // Reset
 // ============================================================================
 void Bench::reset(int cycles, bool apb_setup_in_last_cycle) {
+  active_bench = this;
   in_reset_ = true;
   for (int c = 0; c < cycles; ++c) {
     dut_->rst_n = 0;
@@ -207,10 +224,22 @@ void Bench::reset(int cycles, bool apb_setup_in_last_cycle) {
       dut_->s_apb_pwdata = op.data;
     }
 
+    if (reset_probe_) {
+      dut_->s_syn_tvalid = 1;
+      dut_->m_frame_tready = 0;
+      if (!setup) {
+        dut_->s_apb_psel = 1;
+        dut_->s_apb_penable = 1;
+        dut_->s_apb_pwrite = rng_.chance(0.5);
+        dut_->s_apb_paddr = CQ_REG_WEIGHTS;
+        dut_->s_apb_pwdata = CQ_WEIGHTS_VALUE(4, 4);
+      }
+    }
+
     dut_->clk = 0;
     dut_->eval();
     context_->timeInc(1);
-    if (c > 0) {
+    if (c > 0 || reset_probe_) {
       if (dut_->s_syn_tready) fail("s_syn_tready high during reset");
       if (dut_->m_frame_tvalid) fail("m_frame_tvalid high during reset");
       if (dut_->s_apb_pready) fail("s_apb_pready high during reset");
@@ -250,6 +279,8 @@ void Bench::reset(int cycles, bool apb_setup_in_last_cycle) {
   if (!apb_setup_in_last_cycle) apb_queue_.clear();
   apb_state_ = apb_setup_in_last_cycle && !apb_queue_.empty() ? 2 : 0;
   first_cycle_ = true;
+  peels_active_ = 0;
+  reset_end_cycle_ = cycle_;
 }
 
 // ============================================================================
@@ -447,26 +478,6 @@ void Bench::sample() {
     }
   }
 
-  // Engine completion order
-  auto results = probe_results(dut_->rootp, 0);
-  if (results.first == 0xffffffffu) {
-    probe_available_ = false;
-  } else {
-    uint32_t rising = results.first & ~prev_res_valid_;
-    prev_res_valid_ = results.first;
-    for (int e = 0; e < CQ_NUM_ENGINES && CQ_NUM_ENGINES * 16 <= 64; ++e) {
-      if (!((rising >> e) & 1)) continue;
-      uint16_t seq = static_cast<uint16_t>(results.second >> (16 * e));
-      // Distance back from the newest completion, modulo 2^16
-      if (any_completion_ && static_cast<uint16_t>(newest_completion_ - seq) < 0x8000 && seq != newest_completion_) {
-        ++out_of_order_;
-      } else {
-        newest_completion_ = seq;
-      }
-      any_completion_ = true;
-    }
-  }
-
   // Watchdog
   if (progress) {
     idle_cycles_ = 0;
@@ -483,6 +494,7 @@ void Bench::sample() {
 }
 
 void Bench::step() {
+  active_bench = this;
   drive();
   dut_->clk = 0;
   dut_->eval();

@@ -80,6 +80,7 @@ class Bench {
   cq::Rng& rng() { return rng_; }
   uint64_t cycle() const { return cycle_; }
   bool irq() const { return dut_->irq; }
+  bool frame_valid() const { return dut_->m_frame_tvalid; }
 
   // Stimulus plan
   int add_experiment(const cq::NoisyExperiment& experiment, int ws, int wt, int interval);
@@ -123,7 +124,19 @@ class Bench {
   int invalid_segments() const { return invalid_received_; }
   uint64_t stall_cycles() const { return stall_cycles_; }
   int out_of_order() const { return out_of_order_; }
-  bool probe_available() const { return probe_available_; }
+  int engine_results() const { return engine_results_; }
+  int peels_active() const { return peels_active_; }
+  uint64_t accept_cycle(int beat) const { return accept_cycle_.at(beat); }
+  uint64_t reset_end_cycle() const { return reset_end_cycle_; }
+
+  // Reset stimulus: s_syn_tvalid and an APB access held high and
+  // m_frame_tready held low in every reset cycle, with the outputs checked
+  // from the first reset cycle on
+  void set_reset_probe(bool on) { reset_probe_ = on; }
+
+  // Events from the bound cover checkers
+  void on_engine_event(int kind, int seq);
+  void on_peel_event(int kind);
   void summary(const std::string& name) const;
   uint64_t core_latency(const std::string& name) const;  // worst A_k ready to core status beat
   void prepare() { compute_expected(); }
@@ -214,10 +227,12 @@ class Bench {
   size_t expected_beats_ = static_cast<size_t>(-1);
   int logical_flips_ = 0;
   int out_of_order_ = 0;
-  bool probe_available_ = true;
+  int engine_results_ = 0;
+  int peels_active_ = 0;
   bool any_completion_ = false;
   uint16_t newest_completion_ = 0;
-  uint32_t prev_res_valid_ = 0;
+  bool reset_probe_ = false;
+  uint64_t reset_end_cycle_ = 0;
   int window_only_flips_ = 0;
   int experiments_checked_ = 0;
   int invalid_received_ = 0;

@@ -501,12 +501,13 @@ bool test_out_of_order(const Options& options) {
   uint32_t peak = 0;
   bench.apb_read(CQ_REG_PEAK_WAITING, [&peak](uint32_t data, bool) { peak = data; });
   bench.run_apb();
-  std::printf("  out_of_order: PEAK_WAITING %u, %d engine results finished behind a later segment\n", peak,
-              bench.out_of_order());
-  if (CQ_NUM_ENGINES == 1) {
+  std::printf("  out_of_order: PEAK_WAITING %u, %d engine results, %d finished behind a later segment\n", peak,
+              bench.engine_results(), bench.out_of_order());
+  if (bench.engine_results() < bench.segments_expected()) {
+    bench.fail("the engine checkers reported " + std::to_string(bench.engine_results()) + " results for " +
+               std::to_string(bench.segments_expected()) + " segments");
+  } else if (CQ_NUM_ENGINES == 1) {
     std::printf("  out_of_order: one engine, so the finishing order is not checked\n");
-  } else if (!bench.probe_available()) {
-    bench.fail("this build has no per-engine result buses to observe the finishing order");
   } else if (bench.out_of_order() == 0) {
     bench.fail("no engine finished out of order");
   }
@@ -1255,6 +1256,131 @@ bool test_registers(const Options& options) {
   return pass && !bench.failed();
 }
 
+// Resets with a beat offered from the first reset cycle on, the output held
+// low and an APB access pending, each into a busy block: mid segment with a
+// frame word waiting, while a peel runs, and idle. Round 0 of a new experiment
+// is offered in the first cycle after each reset.
+bool test_reset_first_beat(const Options& options) {
+  uint64_t seed = seed_of(options, 241);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(5);
+  bench.set_reset_probe(true);
+  bench.check_first_cycle_after_reset();
+  const char* phases[] = {"mid segment with a frame word waiting", "while a peel runs", "idle"};
+  bool pass = true;
+  for (int phase = 0; phase < 3; ++phase) {
+    // Traffic to reset into
+    if (phase < 2) {
+      for (int e = 0; e < 3; ++e) {
+        bench.add_experiment(cq::make_noisy_experiment(geometry, 4 * d + e, 2 * p, 2 * q, seed * 100 + 10 * phase + e), 2,
+                             2, 0);
+      }
+      if (phase == 0) bench.stall_output_until(~0ull);
+      bool reached = false;
+      uint64_t limit = bench.cycle() + 4000000;
+      while (!reached && !bench.failed() && bench.cycle() < limit) {
+        bench.run_cycles(1);
+        if (phase == 0) {
+          reached = bench.accepted_beats() >= 3 * d + d / 2 && bench.frame_valid();
+        } else {
+          reached = bench.peels_active() > 0 && bench.accepted_beats() > 0;
+        }
+      }
+      if (!reached) {
+        bench.fail(std::string("testbench plan: no reset point ") + phases[phase]);
+        return false;
+      }
+      bench.stall_output_until(0);
+    }
+    std::printf("  reset_first_beat: reset %s at cycle %llu after %d beats\n", phases[phase],
+                static_cast<unsigned long long>(bench.cycle()), bench.accepted_beats());
+    bench.clear_apb();
+    bench.reset(3 + phase);
+
+    // Round 0 of the next experiment, in the first cycle after reset
+    bench.add_experiment(cq::make_noisy_experiment(geometry, 2 * d + 5, p, q, seed * 100 + 50 + phase), 2, 2, 0);
+    bench.add_experiment(cq::make_noisy_experiment(geometry, d + 2, p, q, seed * 100 + 60 + phase), 2, 2, 0);
+    pass &= finish(bench, std::string("reset_first_beat ") + phases[phase], 20ull * 1000 * 1000);
+    if (bench.accepted_beats() == 0 || bench.accept_cycle(0) != bench.reset_end_cycle()) {
+      bench.fail(std::string("round 0 after the reset ") + phases[phase] + " was not accepted in the first cycle");
+      pass = false;
+    }
+  }
+  return pass && !bench.failed();
+}
+
+// Windows at the defect limit and one past it: an A window and a B window
+// holding exactly MAX_DEFECTS defects, and an A window holding one more
+bool test_defect_limit(const Options& options) {
+  uint64_t seed = seed_of(options, 251);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  int stabs = geometry.num_stabs;
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Random, 0.8);
+
+  // Pairs of detectors on alternate rounds of one segment
+  int pairs_per_segment = ((d - 1) / 2) * stabs;
+  if (2 * pairs_per_segment < CQ_MAX_DEFECTS) {
+    std::printf("  defect_limit: a segment of D=%d holds at most %d detectors in pairs, under the limit of %d, so no "
+                "window reaches the limit in this build\n", d, 2 * pairs_per_segment, CQ_MAX_DEFECTS);
+    return true;
+  }
+
+  // A_1 at the limit, core 1 dense
+  Pattern at_limit(geometry, 5 * d);
+  dense_rounds(at_limit, stabs, 2 * d, 3 * d - 1, CQ_MAX_DEFECTS, 0);
+  bench.add_experiment(at_limit.build(geometry), 2, 2, 0);
+
+  // B_0 at the limit, seam 0 dense and the experiment closed in core 1
+  Pattern seam_limit(geometry, 3 * d);
+  dense_rounds(seam_limit, stabs, d, 2 * d - 1, CQ_MAX_DEFECTS, 3);
+  bench.add_experiment(seam_limit.build(geometry), 2, 2, 0);
+
+  // A_1 one past the limit: core 1 dense and one boundary detector in seam 1
+  Pattern past_limit(geometry, 5 * d);
+  dense_rounds(past_limit, stabs, 2 * d, 3 * d - 1, CQ_MAX_DEFECTS, 5);
+  past_limit.flip_data(3 * d, boundary_edges(geometry).front().second);
+  bench.add_experiment(past_limit.build(geometry), 2, 2, 0);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 2 * d + 1, 0.01, 0.01, seed * 100), 2, 2, 0);
+
+  // The plan must give these counts in the model
+  bench.prepare();
+  struct Want {
+    int experiment;
+    bool is_b;
+    int k;
+    size_t defects;
+    const char* what;
+  };
+  const Want wants[] = {
+      {0, false, 1, static_cast<size_t>(CQ_MAX_DEFECTS), "A_1 at the limit"},
+      {1, true, 0, static_cast<size_t>(CQ_MAX_DEFECTS), "B_0 at the limit"},
+      {1, false, 0, static_cast<size_t>(CQ_MAX_DEFECTS), "A_0 at the limit"},
+      {2, false, 1, static_cast<size_t>(CQ_MAX_DEFECTS) + 1, "A_1 one past the limit"},
+  };
+  for (const Want& want : wants) {
+    bool found = false;
+    for (const cq::WindowLog& window : bench.window_log()) {
+      if (window.experiment != want.experiment || window.is_b != want.is_b || window.k != want.k) continue;
+      found = true;
+      uint8_t reason = want.defects > static_cast<size_t>(CQ_MAX_DEFECTS) ? cq::R_OVERFLOW : 0;
+      if (window.defects.size() != want.defects || window.result.reason != reason) {
+        bench.fail(std::string("testbench plan: ") + want.what + " has " + std::to_string(window.defects.size()) +
+                   " defects and reasons " + std::to_string(window.result.reason));
+      }
+    }
+    if (!found) bench.fail(std::string("testbench plan: no window for ") + want.what);
+  }
+  if (logged_windows(bench, cq::R_BANK) != 0) bench.fail("testbench plan: a segment is over the bank limit");
+  if (bench.failed()) return false;
+  return finish(bench, "defect_limit", 40ull * 1000 * 1000);
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1290,6 +1416,8 @@ void register_tests() {
   tests.push_back({"cases", test_cases, "default"});
   tests.push_back({"overflow_boundary", test_overflow_boundary, "limits"});
   tests.push_back({"registers", test_registers, "limits"});
+  tests.push_back({"reset_first_beat", test_reset_first_beat, "default"});
+  tests.push_back({"defect_limit", test_defect_limit, "default"});
 }
 
 void usage() {
