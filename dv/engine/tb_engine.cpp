@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "Vcq_cluster_engine.h"
+#include "Vcq_cluster_engine__Dpi.h"
 #include "bits.h"
 #include "cq_model.h"
 #include "verilated.h"
@@ -28,6 +29,44 @@
 #endif
 
 namespace {
+
+// ============================================================================
+// Peel events from the bound peeler checker
+// ============================================================================
+struct PeelEvents {
+  std::vector<uint64_t> starts, dones;
+  const uint64_t* cycle = nullptr;
+};
+PeelEvents peel_events;
+
+}  // namespace
+
+void cq_dv_peel_event(int kind) {
+  if (!peel_events.cycle) return;
+  (kind == 0 ? peel_events.starts : peel_events.dones).push_back(*peel_events.cycle);
+}
+
+void cq_dv_engine_event(int, int) {}
+
+namespace {
+
+// ============================================================================
+// Cycle budget per window
+// ============================================================================
+// Coefficients of the cycle budget of the Decoder Specification, section 9,
+// applied to the model's counts of each window
+struct Budget {
+  const char* part;
+  double fixed, defects, growth_rounds, frontier_visits, newly_full, cluster_nodes;
+};
+const Budget kEngineBudget = {"engine", 0, 0, 0, 1.0, 6.0, 0};
+const Budget kPeelerBudget = {"peeler", 0, 0, 0, 0, 0, 3.6};
+
+double budget_of(const Budget& budget, const cq::WindowCounts& counts) {
+  return budget.fixed + budget.defects * counts.defects + budget.growth_rounds * counts.growth_rounds +
+         budget.frontier_visits * counts.frontier_visits + budget.newly_full * counts.newly_full +
+         budget.cluster_nodes * counts.cluster_nodes;
+}
 
 // ============================================================================
 // Jobs
@@ -48,6 +87,7 @@ struct Options {
   int windows = 0;
   int verbose = 0;
   long watchdog = 4000000;
+  bool budget_check = true;
   std::vector<std::string> args;
 };
 
@@ -55,6 +95,8 @@ struct KindStats {
   int windows = 0;
   double cycles = 0, defects = 0, growth = 0, visits = 0, newly_full = 0, nodes = 0;
   long max_cycles = 0;
+  int peeled = 0;
+  double engine_cycles = 0, peel_cycles = 0, engine_ratio = 0, peel_ratio = 0;
 };
 
 // ============================================================================
@@ -187,6 +229,7 @@ class EngineBench {
   std::vector<Job> jobs_;
   std::vector<uint64_t> start_, finish_;
   std::map<std::string, KindStats> stats_;
+  int over_budget_ = 0;
 };
 
 void EngineBench::check_result(size_t n) {
@@ -243,6 +286,8 @@ bool EngineBench::run(double ready_probability) {
   }
   start_.assign(jobs_.size(), 0);
   finish_.assign(jobs_.size(), 0);
+  peel_events = PeelEvents();
+  peel_events.cycle = &cycle_;
   uint64_t idle = 0;
   int res_stall = 0;
 
@@ -340,7 +385,15 @@ bool EngineBench::run(double ready_probability) {
     if (failures_ > 40) return false;
   }
 
-  // Cycles from descriptor to result, with the model's operation counts
+  peel_events.cycle = nullptr;
+  if (peel_events.dones.size() != peel_events.starts.size()) {
+    fail("peeler: " + std::to_string(peel_events.starts.size()) + " starts and " +
+         std::to_string(peel_events.dones.size()) + " done pulses");
+  }
+
+  // Cycles from descriptor to result, with the model's operation counts, and
+  // each part against its budget
+  size_t peel = 0;
   for (size_t n = 0; n < jobs_.size(); ++n) {
     const Job& job = jobs_[n];
     KindStats& stats = stats_[job.kind];
@@ -353,19 +406,57 @@ bool EngineBench::run(double ready_probability) {
     stats.visits += job.expect.counts.frontier_visits;
     stats.newly_full += job.expect.counts.newly_full;
     stats.nodes += job.expect.counts.cluster_nodes;
+
+    // The peel of this window starts after its descriptor and ends before its result
+    while (peel < peel_events.starts.size() && peel_events.starts[peel] < start_[n]) ++peel;
+    if (peel >= peel_events.starts.size() || peel >= peel_events.dones.size() ||
+        peel_events.starts[peel] > finish_[n]) {
+      if (job.expect.decoded && job.expect.counts.cluster_nodes > 0) fail(describe(job, n) + ": no peel seen");
+      continue;
+    }
+    uint64_t peel_start = peel_events.starts[peel], peel_done = peel_events.dones[peel];
+    ++peel;
+    double engine_cycles = static_cast<double>(peel_start - start_[n]);
+    double peel_cycles = static_cast<double>(peel_done - peel_start);
+    double engine_budget = budget_of(kEngineBudget, job.expect.counts);
+    double peel_budget = budget_of(kPeelerBudget, job.expect.counts);
+    ++stats.peeled;
+    stats.engine_cycles += engine_cycles;
+    stats.peel_cycles += peel_cycles;
+    stats.engine_ratio = std::max(stats.engine_ratio, engine_cycles / std::max(1.0, engine_budget));
+    stats.peel_ratio = std::max(stats.peel_ratio, peel_cycles / std::max(1.0, peel_budget));
+    for (int part = 0; part < 2; ++part) {
+      double measured = part == 0 ? engine_cycles : peel_cycles;
+      double budget = part == 0 ? engine_budget : peel_budget;
+      if (measured <= budget) continue;
+      const cq::WindowCounts& c = job.expect.counts;
+      std::ostringstream text;
+      text << describe(job, n) << ": " << (part == 0 ? kEngineBudget.part : kPeelerBudget.part) << " took "
+           << measured << " cycles, budget " << budget << " (defects " << c.defects << ", growth rounds "
+           << c.growth_rounds << ", frontier visits " << c.frontier_visits << ", newly full " << c.newly_full
+           << ", cluster nodes " << c.cluster_nodes << ")";
+      ++over_budget_;
+      if (options_.budget_check) fail(text.str());
+      else if (over_budget_ <= 5) std::printf("  over budget: %s\n", text.str().c_str());
+    }
   }
   return !failed();
 }
 
 void EngineBench::report(const std::string& name) const {
-  std::printf("  %-16s %7s %9s %9s %8s %8s %9s %9s %9s\n", name.c_str(), "windows", "cycles", "max", "defects",
-              "growth", "visits", "full", "nodes");
+  std::printf("  %-16s %7s %9s %9s %8s %8s %9s %9s %9s %7s %9s %9s %7s %7s\n", name.c_str(), "windows", "cycles",
+              "max", "defects", "growth", "visits", "full", "nodes", "peeled", "engine", "peeler", "eng/b", "peel/b");
   for (const auto& entry : stats_) {
     const KindStats& s = entry.second;
     double n = s.windows > 0 ? s.windows : 1;
-    std::printf("  %-16s %7d %9.0f %9ld %8.1f %8.1f %9.1f %9.1f %9.1f\n", entry.first.c_str(), s.windows,
-                s.cycles / n, s.max_cycles, s.defects / n, s.growth / n, s.visits / n, s.newly_full / n, s.nodes / n);
+    double peeled = s.peeled > 0 ? s.peeled : 1;
+    std::printf("  %-16s %7d %9.0f %9ld %8.1f %8.1f %9.1f %9.1f %9.1f %7d %9.0f %9.0f %7.2f %7.2f\n",
+                entry.first.c_str(), s.windows, s.cycles / n, s.max_cycles, s.defects / n, s.growth / n, s.visits / n,
+                s.newly_full / n, s.nodes / n, s.peeled, s.engine_cycles / peeled, s.peel_cycles / peeled,
+                s.engine_ratio, s.peel_ratio);
   }
+  std::printf("  %s: %d window parts over the cycle budget%s\n", name.c_str(), over_budget_,
+              options_.budget_check ? "" : " (not checked in this run)");
 }
 
 // ============================================================================
@@ -817,6 +908,8 @@ int main(int argc, char** argv) {
       options.watchdog = std::atol(body.c_str() + 9);
     } else if (body == "verbose") {
       options.verbose = 1;
+    } else if (body == "no_budget_check") {
+      options.budget_check = false;
     } else if (starts_with(body, "cases=")) {
       // The top-level case files have no meaning for the engine slice
     } else if (!starts_with(arg, "+") && !starts_with(arg, "-")) {
