@@ -205,6 +205,44 @@ whatever order each uses. The RTL keeps a fusion list of one entry per
 frontier node and round (node and mask of newly full directions), sized to
 the node count, so it cannot overflow.
 
+4.3 Weights and the weight-8 rule
+---------------------------------
+
+With equal weights (``Ws = Wt``) every edge has the same support, so growth
+for a weight ``w`` is growth for weight 1 slowed by the factor ``w``. The
+fused edges, the partition and the corrections are then the same for the
+four equal settings. The weight-8 rule requires that no error of at most
+``(D-1)/2`` faults (8 at ``D = 17``) flips the observable, and
+``make perf-low-weight`` measures it at all four equal settings.
+
+With unequal weights the rule holds in weighted form only. An error is
+corrected when its weighted size is below half the weighted distance
+``D * Ws``, and eight faults can exceed that. No minimum-weight decoder
+corrects such an error when another explanation of its defects is lighter
+and completes a logical operator with it. The following table gives one
+instance at ``D = 17`` with Z checks, ``Ws = 1`` and ``Wt = 4``, which
+``make -C dv/model model-weights`` decodes.
+
+====================== ========================================================
+Item                   Value
+====================== ========================================================
+Data errors            qubits (5, 0) to (11, 0), seven faults before round 42
+Measurement error      stabilizer 99 (corner (12, 0)) in round 42, one fault
+Defects                stabilizer 36 (corner (5, 1)) in round 42, stabilizer
+                       99 in round 43
+Error weight           ``7 * Ws + Wt = 11``, the lightest chain between the
+                       two defects
+Other explanation      qubits (0, 0) to (4, 0) from stabilizer 36 to the
+                       boundary, and (12, 0), (13, 1) to (16, 1) from
+                       stabilizer 99, ``10 * Ws = 10``
+Result                 error and correction form a logical operator of 17
+                       qubits, so the observable flips in windowed and in
+                       whole-experiment decoding
+====================== ========================================================
+
+At ``Ws = Wt = 2`` the same error weighs 16 against 20 and is corrected. The
+X-check build has the mirrored instance along row 0.
+
 5 Peeling
 =========
 

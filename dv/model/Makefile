@@ -11,7 +11,7 @@ MODEL_OBJS  := $(addprefix $(BUILD)/,$(MODEL_SRCS:.cpp=.o))
 MODEL_LIB   := $(BUILD)/libcqmodel.a
 MODEL_TEST  := $(BUILD)/cq_model_test
 
-.PHONY: model model-test model-selftest model-invariants model-lowweight model-budget model-accuracy model-clean
+.PHONY: model model-test model-selftest model-invariants model-lowweight model-weights model-budget model-accuracy model-clean
 
 model: $(MODEL_LIB) $(MODEL_TEST)
 
@@ -36,13 +36,16 @@ model-invariants: $(MODEL_TEST)
 model-lowweight: $(MODEL_TEST)
 	$(MODEL_TEST) lowweight
 
+model-weights: $(MODEL_TEST)
+	$(MODEL_TEST) weights
+
 model-budget: $(MODEL_TEST)
 	$(MODEL_TEST) budget
 
 model-accuracy: $(MODEL_TEST)
 	$(MODEL_TEST) accuracy
 
-model-test: model-selftest model-invariants model-lowweight model-budget model-accuracy
+model-test: model-selftest model-invariants model-lowweight model-weights model-budget model-accuracy
 
 model-clean:
 	rm -f $(MODEL_OBJS) $(BUILD)/cq_model_test.o $(MODEL_LIB) $(MODEL_TEST)

@@ -899,11 +899,91 @@ int cmd_accuracy(int experiments) {
   return finish();
 }
 
+// ----------------------------------------------------------------------------
+// weights
+// ----------------------------------------------------------------------------
+// At Ws = 1 and Wt = 4, seven data errors along a path from X to Y in round r
+// and a measurement error at Y in round r leave the defects (r, X) and
+// (r + 1, Y). Explaining them by that chain costs 7 * Ws + Wt = 11, and
+// matching X and Y to their own boundaries costs 5 + 5 = 10, so every
+// minimum-weight decoder completes a crossing and flips the observable with
+// only eight faults. At Ws = Wt = 2 the chain is the cheaper one (16 against 20).
+int cmd_weights() {
+  const int d = 17;
+  const int rounds = 5 * d;
+  const int r = 2 * d + d / 2;
+  for (int ct : {0, 1}) {
+    Geometry geo(d, ct);
+
+    // X five edges from the observable side, Y five from the other, seven between
+    int x = -1, y = -1;
+    std::vector<int> path, crossing;
+    for (int a = 0; a < geo.num_stabs && x < 0; ++a) {
+      std::vector<int> near = chain_to_side(geo, a, 0);
+      if (near.size() != 5) continue;
+      for (int b = 0; b < geo.num_stabs; ++b) {
+        std::vector<int> far = chain_to_side(geo, b, 1);
+        std::vector<int> between = spatial_path(geo, a, b);
+        if (far.size() != 5 || between.size() != 7) continue;
+        std::vector<uint8_t> bits(geo.num_qubits, 0);
+        for (int q : near) bits[q] ^= 1;
+        for (int q : far) bits[q] ^= 1;
+        for (int q : between) bits[q] ^= 1;
+        std::vector<uint8_t> syndrome = geo.syndrome(bits);
+        if (std::count(bits.begin(), bits.end(), 1) != d || std::count(syndrome.begin(), syndrome.end(), 1) != 0 ||
+            !geo.logical_parity(bits)) {
+          continue;
+        }
+        x = a;
+        y = b;
+        path = between;
+        crossing = near;
+        crossing.insert(crossing.end(), far.begin(), far.end());
+        break;
+      }
+    }
+    check(x >= 0, fmt("weights type %d: a crossing of 5 + 7 + 5 qubits exists", ct));
+    if (x < 0) continue;
+
+    ErrorSet es(geo, rounds);
+    for (int q : path) es.flip_data(r, q);
+    es.flip_meas(r, y);
+    NoisyExperiment ex = make_experiment_from_errors(geo, es.data, es.meas);
+    std::vector<std::vector<uint8_t>> det = detectors_of(geo, ex.beats);
+    int defects = 0;
+    for (const auto& round : det) defects += static_cast<int>(std::count(round.begin(), round.end(), 1));
+    check(es.count() == 8 && defects == 2 && det[r][x] && det[r + 1][y],
+          fmt("weights type %d: eight faults leave the defects (%d, %d) and (%d, %d) alone", ct, r, x, r + 1, y));
+
+    std::printf("weights type %d: X = stabilizer %d at (%d, %d), Y = stabilizer %d at (%d, %d), round %d; data qubits",
+                ct, x, geo.corner_i(x), geo.corner_j(x), y, geo.corner_i(y), geo.corner_j(y), r);
+    for (int q : path) std::printf(" (%d, %d)", q / d, q % d);
+    std::printf(", measurement error at Y; X and Y to their boundaries through");
+    for (int q : crossing) std::printf(" (%d, %d)", q / d, q % d);
+    std::printf("\n");
+
+    for (auto wts : {std::make_pair(1, 4), std::make_pair(2, 2)}) {
+      int chain = 7 * wts.first + wts.second;
+      int boundaries = 10 * wts.first;
+      Outcome out = run_experiment(geo, ex, wts.first, wts.second);
+      bool expect_flip = boundaries < chain;
+      std::printf("  Ws=%d Wt=%d: chain %d, boundaries %d; windowed flip %d, whole flip %d\n", wts.first, wts.second,
+                  chain, boundaries, out.windowed_fail, out.whole_fail);
+      check(out.all_valid && out.residual_clean, fmt("weights type %d Ws=%d Wt=%d: valid and zero residual syndrome",
+                                                     ct, wts.first, wts.second));
+      check(out.windowed_fail == expect_flip && out.whole_fail == expect_flip,
+            fmt("weights type %d Ws=%d Wt=%d: logical flip %s, as the lighter explanation gives", ct, wts.first,
+                wts.second, expect_flip ? "expected" : "not expected"));
+    }
+  }
+  return finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   if (argc < 2) {
-    std::fprintf(stderr, "usage: %s selftest|invariants|lowweight [cases]|budget [experiments]|accuracy [experiments]\n",
+    std::fprintf(stderr, "usage: %s selftest|invariants|lowweight [cases]|weights|budget [experiments]|accuracy [experiments]\n",
                  argv[0]);
     return 2;
   }
@@ -917,6 +997,8 @@ int main(int argc, char** argv) {
     rc = cmd_invariants();
   else if (cmd == "lowweight")
     rc = cmd_lowweight(count > 0 ? count : 3000);
+  else if (cmd == "weights")
+    rc = cmd_weights();
   else if (cmd == "budget")
     rc = cmd_budget(count > 0 ? count : 100);
   else if (cmd == "accuracy")
