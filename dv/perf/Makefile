@@ -52,25 +52,35 @@ $(PERF_BIN): $(RTL_LIST) $(RTL_FILES) $(CHECKERS) $(PERF_SRCS) $(PERF_HDRS) $(MO
 # ----------------------------------------------------------------------------
 # Runs
 # ----------------------------------------------------------------------------
-# A run writes its log and never stops make, and the summary decides.
-MEASUREMENTS := throughput latency burst low_weight
-SEED_ARG      = $(if $(SEED),+seed=$(SEED))
-EXTRA        ?=
+# A run writes its log and never stops make, and the summary decides. The
+# low-weight cases run at the reset weights and at the other equal weights.
+MEASUREMENTS    := throughput latency burst low_weight
+LOW_WEIGHT_RUNS := low_weight low_weight_w11 low_weight_w33 low_weight_w44
+RUNS            := throughput latency burst $(LOW_WEIGHT_RUNS)
+SEED_ARG         = $(if $(SEED),+seed=$(SEED))
+EXTRA           ?=
+
+run_test    = $(if $(findstring low_weight,$(1)),low_weight,$(1))
+run_weights = $(if $(filter low_weight_w%,$(1)),+weights=$(patsubst low_weight_w%,%,$(1)))
 
 define perf_rule
 $(BUILD)/logs/$(1).log: $(PERF_BIN) FORCE
 	@mkdir -p $(BUILD)/logs
 	@echo "run $(1)"
-	@cd $(BUILD)/logs && timeout 1800 $(PERF_BIN) $(RUN_FLAGS) +test=$(1) $$(SEED_ARG) $$(EXTRA) \
-	  > $$@ 2>&1; echo "exit $$$$?" >> $$@
+	@cd $(BUILD)/logs && timeout 1800 $(PERF_BIN) $(RUN_FLAGS) +test=$(call run_test,$(1)) $(call run_weights,$(1)) \
+	  $$(SEED_ARG) $$(EXTRA) > $$@ 2>&1; echo "exit $$$$?" >> $$@
 	@grep -E '^  figure |^(PASS|FAIL) ' $$@ | sed 's/^ */  $(1): /' || true
-
-.PHONY: perf-$(subst _,-,$(1))
-perf-$(subst _,-,$(1)): $(BUILD)/logs/$(1).log
-	@$(DV_DIR)/summary.sh $$<
 endef
 
-$(foreach m,$(MEASUREMENTS),$(eval $(call perf_rule,$(m))))
+$(foreach r,$(RUNS),$(eval $(call perf_rule,$(r))))
+
+define perf_target
+.PHONY: perf-$(subst _,-,$(1))
+perf-$(subst _,-,$(1)): $(if $(filter low_weight,$(1)),$(foreach r,$(LOW_WEIGHT_RUNS),$(BUILD)/logs/$(r).log),$(BUILD)/logs/$(1).log)
+	@$(DV_DIR)/summary.sh $$^
+endef
+
+$(foreach m,$(MEASUREMENTS),$(eval $(call perf_target,$(m))))
 
 FORCE:
 
@@ -79,7 +89,7 @@ FORCE:
 # ----------------------------------------------------------------------------
 .PHONY: perf build clean perf-sim
 
-perf: $(foreach m,$(MEASUREMENTS),$(BUILD)/logs/$(m).log)
+perf: $(foreach r,$(RUNS),$(BUILD)/logs/$(r).log)
 	@$(DV_DIR)/summary.sh $^
 
 build: $(PERF_BIN)

@@ -34,6 +34,7 @@ struct PerfOptions {
   Options bench;
   int segments = kLatencySegments;
   int patterns = kRandomPatterns;
+  int ws = 2, wt = 2;  // weights of the low-weight cases
 };
 
 uint64_t seed_of(const Options& options, uint64_t fallback) { return options.seed_given ? options.seed : fallback; }
@@ -81,7 +82,7 @@ class Recorder {
 
   Recorder(Bench& bench, int d) : bench_(bench), d_(d) {}
 
-  void add(const cq::NoisyExperiment& experiment, int interval) {
+  void add(const cq::NoisyExperiment& experiment, int interval, int ws = 2, int wt = 2) {
     int rounds = static_cast<int>(experiment.beats.size());
     int first = bench_.planned_beats();
     int count = (rounds + d_ - 1) / d_;
@@ -99,7 +100,8 @@ class Recorder {
       segments_.push_back(segment);
     }
     for (const cq::SynBeat& beat : experiment.beats) beats_.push_back(beat);
-    bench_.add_experiment(experiment, 2, 2, interval);
+    weights_.emplace_back(ws, wt);
+    bench_.add_experiment(experiment, ws, wt, interval);
   }
 
   // Runs until every round is accepted and every segment is back, then lets
@@ -157,8 +159,7 @@ class Recorder {
 
   // Expected segments of the planned stream, from the reference model
   std::vector<cq::SegmentOut> expected(const cq::Geometry& geometry) const {
-    std::vector<std::pair<int, int>> weights(experiments_.size(), std::make_pair(2, 2));
-    return cq::decode_stream(geometry, beats_, weights, CQ_MAX_DEFECTS);
+    return cq::decode_stream(geometry, beats_, weights_, CQ_MAX_DEFECTS);
   }
 
   // Cycles from the needed round to the status beat
@@ -185,6 +186,7 @@ class Recorder {
   std::vector<Segment> segments_;
   std::vector<cq::NoisyExperiment> experiments_;
   std::vector<cq::SynBeat> beats_;
+  std::vector<std::pair<int, int>> weights_;
   std::vector<uint64_t> accept_, commit_;
   int max_waiting_ = 0, max_ring_ = 0, peak_waiting_ = -1;
   uint32_t stall_register_ = 0xffffffffu;
@@ -705,7 +707,7 @@ bool run_low_weight(const PerfOptions& perf) {
     lay_chain(pattern, path, n % 2 == 0, kMaxWeight + 1, d + rng.below(d), 0, 1, rng);
     cq::NoisyExperiment control = cq::make_experiment_from_errors(geometry, pattern.data, pattern.meas);
     std::vector<cq::SegmentOut> segments =
-        cq::decode_stream(geometry, control.beats, {std::make_pair(2, 2)}, CQ_MAX_DEFECTS);
+        cq::decode_stream(geometry, control.beats, {std::make_pair(perf.ws, perf.wt)}, CQ_MAX_DEFECTS);
     std::vector<uint8_t> residual = control.total_data_error();
     std::vector<uint8_t> correction = cq::total_correction(geometry, segments);
     for (int q = 0; q < geometry.num_qubits; ++q) residual[q] ^= correction[q];
@@ -758,10 +760,11 @@ bool run_low_weight(const PerfOptions& perf) {
     heaviest = std::max(heaviest, weight);
     at_limit += weight == kMaxWeight;
     empty += weight == 0;
-    recorder.add(cq::make_experiment_from_errors(geometry, entry.pattern.data, entry.pattern.meas), 0);
+    recorder.add(cq::make_experiment_from_errors(geometry, entry.pattern.data, entry.pattern.meas), 0, perf.ws, perf.wt);
   }
-  std::printf("  low_weight: %d directed and %d random cases, %d of weight %d, heaviest %d, %d empty\n", directed,
-              static_cast<int>(cases.size()) - directed, at_limit, kMaxWeight, heaviest, empty);
+  std::printf("  low_weight: weights Ws=%d Wt=%d, %d directed and %d random cases, %d of weight %d, heaviest %d, %d empty\n",
+              perf.ws, perf.wt, directed, static_cast<int>(cases.size()) - directed, at_limit, kMaxWeight, heaviest,
+              empty);
   bool ran = recorder.run(200ull * 1000 * 1000, false, options.watchdog);
   bench.summary("low_weight");
 
@@ -814,7 +817,7 @@ struct Measurement {
 
 void usage() {
   std::printf("usage: targets [+test=NAME[,NAME]|all] [+seed=N] [+p=X] [+q=X] [+segments=N] [+patterns=N] "
-              "[+watchdog=N] [+verbose] [+list]\n");
+              "[+weights=WSWT] [+watchdog=N] [+verbose] [+list]\n");
 }
 
 }  // namespace
@@ -848,6 +851,9 @@ int main(int argc, char** argv) {
       perf.segments = std::atoi(body.c_str() + 9);
     } else if (starts_with(body, "patterns=")) {
       perf.patterns = std::atoi(body.c_str() + 9);
+    } else if (starts_with(body, "weights=") && body.size() == 10) {
+      perf.ws = body[8] - '0';
+      perf.wt = body[9] - '0';
     } else if (starts_with(body, "watchdog=")) {
       options.watchdog = std::atol(body.c_str() + 9);
     } else if (body == "verbose") {
@@ -874,7 +880,8 @@ int main(int argc, char** argv) {
       selected.push_back(&measurement);
     }
   }
-  if (selected.empty() || perf.segments < 1 || perf.patterns < 0) {
+  bool weights_ok = perf.ws >= 1 && perf.ws <= 4 && perf.wt >= 1 && perf.wt <= 4;
+  if (selected.empty() || perf.segments < 1 || perf.patterns < 0 || !weights_ok) {
     std::printf("nothing to run for +test=%s\n", options.test.c_str());
     std::printf("0 passed, 1 failed\n");
     return 1;
