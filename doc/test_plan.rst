@@ -164,7 +164,7 @@ without loss. The tests and cover points are given in the following table.
      - ``c_ring_full``, ``c_ring_full_syn_stalled``
    * - Output stalled on each of the 11 beats of a segment
      - ``random_b2b``, ``mixed``, ``smoke``
-     - ``c_frame_stall[0..10]``
+     - ``c_frame_stall_beat[0..10]``
    * - All engines busy with a window waiting
      - ``out_of_order``, ``random_b2b``, ``final_seams_after_reset``
      - ``c_engines_busy_window_waiting``, ``c_two_windows_waiting``

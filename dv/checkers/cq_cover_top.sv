@@ -98,10 +98,43 @@ module cq_cover_top #(
   // ==========================================================================
   // Frame output, stalled on every beat of a segment
   // ==========================================================================
-  for (genvar b = 0; b <= FRAME_BEATS; b++) begin : g_beat
-    c_frame_stall :
-    cover property (rst_n && m_frame_tvalid && !m_frame_tready && beat_index == 8'(b));
-  end
+  // One property per beat, because Verilator merges the copies of a
+  // generate loop into one cover point. Beats past FRAME_BEATS never occur.
+  logic frame_stall;
+  assign frame_stall = rst_n && m_frame_tvalid && !m_frame_tready;
+
+  c_frame_stall_beat0 :
+  cover property (frame_stall && beat_index == 8'd0);
+
+  c_frame_stall_beat1 :
+  cover property (frame_stall && beat_index == 8'd1);
+
+  c_frame_stall_beat2 :
+  cover property (frame_stall && beat_index == 8'd2);
+
+  c_frame_stall_beat3 :
+  cover property (frame_stall && beat_index == 8'd3);
+
+  c_frame_stall_beat4 :
+  cover property (frame_stall && beat_index == 8'd4);
+
+  c_frame_stall_beat5 :
+  cover property (frame_stall && beat_index == 8'd5);
+
+  c_frame_stall_beat6 :
+  cover property (frame_stall && beat_index == 8'd6);
+
+  c_frame_stall_beat7 :
+  cover property (frame_stall && beat_index == 8'd7);
+
+  c_frame_stall_beat8 :
+  cover property (frame_stall && beat_index == 8'd8);
+
+  c_frame_stall_beat9 :
+  cover property (frame_stall && beat_index == 8'd9);
+
+  c_frame_stall_beat10 :
+  cover property (frame_stall && beat_index == 8'd10);
 
   // ==========================================================================
   // Registers

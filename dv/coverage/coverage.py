@@ -99,16 +99,9 @@ def parse_point(key):
     return fields
 
 
-# Cover properties of the bound checkers, by file and line, and by name. A
-# name is the label, with the index of its generate block where it has one.
+# Cover properties of the bound checkers, by file and line, and by label
 COVER_POINTS = {}
 COVER_NAMES = {}
-
-
-def cover_name(fields):
-    label = fields.get("o", "")
-    match = re.search(r"\[(\d+)\]\.%s$" % re.escape(label), fields.get("h", ""))
-    return "%s[%s]" % (label, match.group(1)) if match else label
 
 
 def read_points(path):
@@ -128,7 +121,7 @@ def read_points(path):
             if page.startswith("v_user"):
                 key = ("cover", os.path.normpath(fields["f"]), int(fields["l"]))
                 COVER_POINTS[key[1:]] = COVER_POINTS.get(key[1:], 0) + int(match.group(2))
-                name = cover_name(fields)
+                name = fields.get("o", "")
                 COVER_NAMES[name] = COVER_NAMES.get(name, 0) + int(match.group(2))
                 continue
             if not page.startswith("v_line") and not page.startswith("v_branch"):
@@ -166,7 +159,7 @@ def read_exclusions(path):
 
 
 def plan_points(path):
-    """Cover point names of the test plan, c_name or c_name[first..last]."""
+    """Cover point names of the test plan, c_name, or c_name[first..last] for c_name0 and on."""
     if not os.path.exists(path):
         fail("%s is missing" % path)
     points = []
@@ -174,7 +167,7 @@ def plan_points(path):
         for text in handle:
             for name, first, last in re.findall(r"``(c_[a-z0-9_]+)(?:\[(\d+)\.\.(\d+)\])?``", text):
                 if first:
-                    points.extend("%s[%d]" % (name, index) for index in range(int(first), int(last) + 1))
+                    points.extend("%s%d" % (name, index) for index in range(int(first), int(last) + 1))
                 else:
                     points.append(name)
     if not points:
