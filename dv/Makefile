@@ -125,7 +125,7 @@ RUNS := top_d5z_smoke top_d5x_smoke top_d5z_all top_d5x_all \
         top_d5z-m32_overflow_boundary top_d5z-m32_registers \
         top_d17x_random_paced top_d17x_final_round_positions \
         sim_d5z_smoke sim_d17z_random_paced \
-        engine_d5z_all engine_d5z-m32_all engine_d17z_all engine_d17z_tags.s2
+        engine_d5z_all engine_d5z-m32_all engine_d17z_all engine_d17z_tags.s2 engine_d17z_budget
 
 run_base = $(firstword $(subst ., ,$(1)))
 run_seed = $(patsubst s%,%,$(word 2,$(subst ., ,$(1))))

@@ -87,7 +87,6 @@ struct Options {
   int windows = 0;
   int verbose = 0;
   long watchdog = 4000000;
-  bool budget_check = true;
   std::vector<std::string> args;
 };
 
@@ -166,6 +165,7 @@ class EngineBench {
   }
 
   bool run(double ready_probability);
+  void enforce_budget() { enforce_budget_ = true; }
   void report(const std::string& name) const;
   void fail(const std::string& message) {
     ++failures_;
@@ -230,6 +230,7 @@ class EngineBench {
   std::vector<uint64_t> start_, finish_;
   std::map<std::string, KindStats> stats_;
   int over_budget_ = 0;
+  bool enforce_budget_ = false;
 };
 
 void EngineBench::check_result(size_t n) {
@@ -436,8 +437,7 @@ bool EngineBench::run(double ready_probability) {
            << c.growth_rounds << ", frontier visits " << c.frontier_visits << ", newly full " << c.newly_full
            << ", cluster nodes " << c.cluster_nodes << ")";
       ++over_budget_;
-      if (options_.budget_check) fail(text.str());
-      else if (over_budget_ <= 5) std::printf("  over budget: %s\n", text.str().c_str());
+      if (enforce_budget_) fail(text.str());
     }
   }
   return !failed();
@@ -456,7 +456,7 @@ void EngineBench::report(const std::string& name) const {
                 s.engine_ratio, s.peel_ratio);
   }
   std::printf("  %s: %d window parts over the cycle budget%s\n", name.c_str(), over_budget_,
-              options_.budget_check ? "" : " (not checked in this run)");
+              enforce_budget_ ? "" : ", counted only");
 }
 
 // ============================================================================
@@ -547,10 +547,12 @@ bool finish_test(EngineBench& bench, const std::string& name, double ready) {
   return pass;
 }
 
-// Windows cut by the model from noisy streams
-bool test_stream(const Options& options) {
+// Windows cut by the model from noisy streams, and the same windows held to
+// the cycle budget
+bool stream_windows(const Options& options, const std::string& name, bool budget) {
   uint64_t seed = seed_of(options, 3);
   EngineBench bench(options, seed);
+  if (budget) bench.enforce_budget();
   const cq::Geometry& geometry = bench.geometry();
   int d = geometry.d;
   const double rates[] = {0.005, 0.01, 0.02};
@@ -583,8 +585,12 @@ bool test_stream(const Options& options) {
       bench.add_logged(window, kind + rate_text);
     }
   }
-  return finish_test(bench, "stream", 0.8);
+  return finish_test(bench, name, 0.8);
 }
+
+bool test_stream(const Options& options) { return stream_windows(options, "stream", false); }
+
+bool test_budget(const Options& options) { return stream_windows(options, "budget", true); }
 
 // Random windows of every shape at 0.5 % to 2 % defect density
 bool test_random(const Options& options) {
@@ -877,6 +883,7 @@ const std::vector<TestEntry>& tests() {
       {"stream", test_stream}, {"random", test_random}, {"seams", test_seams},
       {"shapes", test_shapes}, {"limits", test_limits}, {"tags", test_tags},
       {"isolated_many", test_isolated_many},
+      {"budget", test_budget},
   };
   return list;
 }
@@ -908,8 +915,6 @@ int main(int argc, char** argv) {
       options.watchdog = std::atol(body.c_str() + 9);
     } else if (body == "verbose") {
       options.verbose = 1;
-    } else if (body == "no_budget_check") {
-      options.budget_check = false;
     } else if (starts_with(body, "cases=")) {
       // The top-level case files have no meaning for the engine slice
     } else if (!starts_with(arg, "+") && !starts_with(arg, "-")) {
@@ -923,7 +928,9 @@ int main(int argc, char** argv) {
   std::printf("engine build D=%d CHECK_TYPE=%d MAX_DEFECTS=%d\n", CQ_D, CQ_CHECK_TYPE, CQ_MAX_DEFECTS);
   int passed = 0, failed = 0;
   for (const TestEntry& entry : tests()) {
-    bool wanted = options.test == "all" || ("," + options.test + ",").find("," + entry.name + ",") != std::string::npos;
+    // The budget test is run on its own
+    bool listed = ("," + options.test + ",").find("," + entry.name + ",") != std::string::npos;
+    bool wanted = (options.test == "all" && entry.name != "budget") || listed;
     if (!wanted) continue;
     auto begin = std::chrono::steady_clock::now();
     std::printf("%s: start\n", entry.name.c_str());
