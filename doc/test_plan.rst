@@ -240,8 +240,11 @@ The engine-slice testbench times every decoded window. The engine part runs
 from the descriptor handshake to the peeler's ``start``, and the peeler part
 from ``start`` to ``done``, both seen on the peeler's ports by its bound
 checker. Each part is compared with the budget of the Decoder Specification,
-section 9, evaluated on the model's counts of the window, and a window over
-budget fails the test. The coefficients sit in one table of the testbench.
+section 9, evaluated on the model's counts of the window (loaded defects,
+growth rounds, frontier visits, newly full edges and cluster nodes). The
+coefficients sit in one table of the testbench. Every engine test prints the
+measured cycles against the budget, and the test ``budget`` (run
+``engine_d17z_budget``) fails on any window over it.
 
 3 Cover points not hit
 ======================
