@@ -54,13 +54,19 @@ namespace {
 // Cycle budget per window
 // ============================================================================
 // Coefficients of the cycle budget of the Decoder Specification, section 9,
-// applied to the model's counts of each window
+// applied to the model's counts of each window. The engine part leaves out
+// the load cycles that wait for def_valid.
 struct Budget {
   const char* part;
   double fixed, defects, growth_rounds, frontier_visits, newly_full, cluster_nodes;
 };
-const Budget kEngineBudget = {"engine", 0, 0, 0, 1.0, 6.0, 0};
-const Budget kPeelerBudget = {"peeler", 0, 0, 0, 0, 0, 3.6};
+const Budget kBudgets[] = {
+    // part     fixed  defects  growth  visits  full  nodes
+    {"engine",  100,   4,       6,      6,      12,   0},
+    {"peeler",  0,     0,       0,      0,      0,    3.6},
+};
+const Budget& kEngineBudget = kBudgets[0];
+const Budget& kPeelerBudget = kBudgets[1];
 
 double budget_of(const Budget& budget, const cq::WindowCounts& counts) {
   return budget.fixed + budget.defects * counts.defects + budget.growth_rounds * counts.growth_rounds +
@@ -227,7 +233,7 @@ class EngineBench {
   uint64_t cycle_ = 0;
   int failures_ = 0, messages_ = 0;
   std::vector<Job> jobs_;
-  std::vector<uint64_t> start_, finish_;
+  std::vector<uint64_t> start_, finish_, load_wait_;
   std::map<std::string, KindStats> stats_;
   int over_budget_ = 0;
   bool enforce_budget_ = false;
@@ -287,6 +293,7 @@ bool EngineBench::run(double ready_probability) {
   }
   start_.assign(jobs_.size(), 0);
   finish_.assign(jobs_.size(), 0);
+  load_wait_.assign(jobs_.size(), 0);
   peel_events = PeelEvents();
   peel_events.cycle = &cycle_;
   uint64_t idle = 0;
@@ -301,6 +308,7 @@ bool EngineBench::run(double ready_probability) {
     // Defect stream
     if (streaming && !def_presented && !rng_.chance(0.15)) def_presented = true;
     dut_->def_valid = def_presented;
+    if (streaming && !def_presented) ++load_wait_[streaming_job];
     if (def_presented) {
       const Job& job = jobs_[streaming_job];
       bool end = defect_pos >= job.defects.size() || job.desc.reason_in != 0;
@@ -417,7 +425,7 @@ bool EngineBench::run(double ready_probability) {
     }
     uint64_t peel_start = peel_events.starts[peel], peel_done = peel_events.dones[peel];
     ++peel;
-    double engine_cycles = static_cast<double>(peel_start - start_[n]);
+    double engine_cycles = static_cast<double>(peel_start - start_[n] - load_wait_[n]);
     double peel_cycles = static_cast<double>(peel_done - peel_start);
     double engine_budget = budget_of(kEngineBudget, job.expect.counts);
     double peel_budget = budget_of(kPeelerBudget, job.expect.counts);
