@@ -63,7 +63,7 @@ struct Budget {
 const Budget kBudgets[] = {
     // part     fixed  defects  growth  visits  full  nodes
     {"engine",  100,   4,       6,      6,      12,   0},
-    {"peeler",  0,     0,       0,      0,      0,    3.6},
+    {"peeler",  100,   2,       0,      0,      0,    9},
 };
 const Budget& kEngineBudget = kBudgets[0];
 const Budget& kPeelerBudget = kBudgets[1];
