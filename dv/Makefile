@@ -164,24 +164,14 @@ FORCE:
 RUNS_D17   := $(foreach r,$(RUNS),$(if $(findstring _d17,$(r)),$(r)))
 RUNS_ORDER := $(RUNS_D17) $(filter-out $(RUNS_D17),$(RUNS))
 
-# Runs that fail on a listed known issue (README): they run with the rest and
-# print their result, and the totals leave them out
-KNOWN_ISSUE_RUNS := engine_d17z_budget
-KNOWN_LOGS        = $(foreach r,$(KNOWN_ISSUE_RUNS),$(BUILD)/logs/$(r).log)
-
-define known_summary
-	@echo "known issues, not counted:"; $(DV_DIR)/summary.sh $(filter $(KNOWN_LOGS),$(1)) || true
-	@$(DV_DIR)/summary.sh $(filter-out $(KNOWN_LOGS),$(1))
-endef
-
 test: $(foreach r,$(RUNS_ORDER),$(BUILD)/logs/$(r).log)
-	$(call known_summary,$^)
+	@$(DV_DIR)/summary.sh $^
 
 test-top: $(foreach r,$(filter top_%,$(RUNS)),$(BUILD)/logs/$(r).log)
 	@$(DV_DIR)/summary.sh $^
 
 test-engine: $(foreach r,$(filter engine_%,$(RUNS)),$(BUILD)/logs/$(r).log)
-	$(call known_summary,$^)
+	@$(DV_DIR)/summary.sh $^
 
 # Per-test shortcuts: make test-NAME runs one top-level test at D = 17
 $(foreach t,$(TOP_TESTS),$(eval test-$(t): run-top_d17z_$(t)))
