@@ -321,6 +321,10 @@ def report(table, verdicts, elapsed, out_path, exclusions):
     sys.stdout.write(text)
     with open(out_path, "w") as handle:
         handle.write(text)
+    problems = ["%s coverage %.1f%% is below %.0f%%" % (label, value, TARGET)
+                for label, value in (("line", line_pct), ("branch", branch_pct)) if value < TARGET]
+    problems += ["test run %s %s: %s" % verdict for verdict in failed]
+    return problems
 
 
 def uncovered(table, path):
@@ -391,9 +395,11 @@ def main():
         fail("%s is missing" % merged)
     table = summarise(read_points(merged), exclusions)
     uncovered(table, os.path.join(args.build, "uncovered.txt"))
-    report(table, verdicts, time.time() - begin, os.path.join(args.build, "report.txt"), exclusions)
+    problems = report(table, verdicts, time.time() - begin, os.path.join(args.build, "report.txt"), exclusions)
     if not plan_report(os.path.join(args.build, "report.txt")):
-        fail("a cover point of the test plan is neither hit nor given a reason")
+        problems.append("a cover point of the test plan is neither hit nor given a reason")
+    if problems:
+        fail("; ".join(problems))
     return 0
 
 
