@@ -3,6 +3,8 @@ rtl/asap7/cq_ram_1rw.v
 rtl/asap7/cq_ram_1r1w.v
 rtl/cq_syn_ingest.v
 rtl/cq_defect_store.v
+rtl/cq_dispatch_slots.v
+rtl/cq_dispatch_art.v
 rtl/cq_dispatch_loader.v
 rtl/cq_dispatcher.v
 rtl/cq_stab_rom.v

@@ -1,37 +1,41 @@
 // ============================================================================
 // cq_dispatch_loader.v : defect stream of the window being loaded
 // ============================================================================
+
 module cq_dispatch_loader #(
     parameter integer D           = 17,
     parameter integer NUM_ENGINES = 4,
     parameter integer MAX_DEFECTS = 1024,
     parameter integer RING_SLOTS  = 8
 ) (
-    clk,
-    rst_n,
-    start,
-    start_engine,
-    plan_type,
-    plan_skip,
-    plan_bank_used,
-    plan_bank_slot,
-    plan_bank_offset,
-    plan_last_round,
-    plan_first_vector,
-    plan_last_vector,
-    done,
-    store_rd_valid,
-    store_rd_slot,
-    store_rd_addr,
-    store_rd_data_valid,
-    store_rd_round,
-    store_rd_stab,
-    bank_count,
-    def_valid,
-    def_ready,
-    def_round,
-    def_stab,
-    def_end
+    input                                             clk,
+    input                                             rst_n,
+    // load plan
+    input                                             start,
+    input  [                         NUM_ENGINES-1:0] start_engine,
+    input                                             plan_type,
+    input                                             plan_skip,
+    input  [                                     2:0] plan_bank_used,
+    input  [                3*$clog2(RING_SLOTS)-1:0] plan_bank_slot,
+    input  [                 3*$clog2(3 * D + 1)-1:0] plan_bank_offset,
+    input  [                       $clog2(D + 1)-1:0] plan_last_round,
+    input  [                     (D * D - 1) / 2-1:0] plan_first_vector,
+    input  [                     (D * D - 1) / 2-1:0] plan_last_vector,
+    output                                            done,
+    // defect store read port
+    output                                            store_rd_valid,
+    output [                  $clog2(RING_SLOTS)-1:0] store_rd_slot,
+    output [                 $clog2(MAX_DEFECTS)-1:0] store_rd_addr,
+    input                                             store_rd_data_valid,
+    input  [                       $clog2(D + 1)-1:0] store_rd_round,
+    input  [             $clog2((D * D - 1) / 2)-1:0] store_rd_stab,
+    input  [RING_SLOTS*($clog2(MAX_DEFECTS) + 1)-1:0] bank_count,
+    // defect stream
+    output [                         NUM_ENGINES-1:0] def_valid,
+    input  [                         NUM_ENGINES-1:0] def_ready,
+    output [                   $clog2(3 * D + 1)-1:0] def_round,
+    output [             $clog2((D * D - 1) / 2)-1:0] def_stab,
+    output                                            def_end
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -41,10 +45,15 @@ module cq_dispatch_loader #(
   // --------------------------------------------------------------------------
   // Local sizes and codes
   // --------------------------------------------------------------------------
-  localparam integer NUM_BANKS = 3;
   localparam integer FIFO_DEPTH = 4;
   localparam integer FIFO_PTR_W = 2;
   localparam integer BEAT_W = 1 + WROUND_W + STAB_W;
+
+  // vector groups for the lowest-bit search
+  localparam integer GROUP_BITS = (STAB_W < 4) ? STAB_W : 4;
+  localparam integer GROUP_W = 1 << GROUP_BITS;
+  localparam integer NUM_GROUPS = (NUM_STABS + GROUP_W - 1) / GROUP_W;
+  localparam integer VECTOR_W = NUM_GROUPS * GROUP_W;
 
   localparam [1:0] BANK_BELOW = 2'd0;
   localparam [1:0] BANK_CORE = 2'd1;
@@ -66,59 +75,40 @@ module cq_dispatch_loader #(
   localparam [1:0] STAGE_BEAT = 2'd3;
 
   // --------------------------------------------------------------------------
-  // Ports
-  // --------------------------------------------------------------------------
-  input clk;
-  input rst_n;
-
-  input start;
-  input [NUM_ENGINES-1:0] start_engine;
-  input plan_type;
-  input plan_skip;
-  input [NUM_BANKS-1:0] plan_bank_used;
-  input [NUM_BANKS*SLOT_W-1:0] plan_bank_slot;
-  input [NUM_BANKS*WROUND_W-1:0] plan_bank_offset;
-  input [SROUND_W-1:0] plan_last_round;
-  input [NUM_STABS-1:0] plan_first_vector;
-  input [NUM_STABS-1:0] plan_last_vector;
-  output done;
-
-  output store_rd_valid;
-  output [SLOT_W-1:0] store_rd_slot;
-  output [DEFECT_W-1:0] store_rd_addr;
-  input store_rd_data_valid;
-  input [SROUND_W-1:0] store_rd_round;
-  input [STAB_W-1:0] store_rd_stab;
-  input [RING_SLOTS*DCOUNT_W-1:0] bank_count;
-
-  output [NUM_ENGINES-1:0] def_valid;
-  input [NUM_ENGINES-1:0] def_ready;
-  output [WROUND_W-1:0] def_round;
-  output [STAB_W-1:0] def_stab;
-  output def_end;
-
-  // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  reg [            2:0] phase;
-  reg [NUM_ENGINES-1:0] engine;
-  reg [            1:0] bank;
-  reg [   DCOUNT_W-1:0] read_addr;
-  reg [   DCOUNT_W-1:0] read_count;
-  reg [   DCOUNT_W-1:0] middle_start;
-  reg                   gather_stopped;
-  reg [  NUM_STABS-1:0] vector;
+  reg [            2:0] phase_reg;
+  reg [NUM_ENGINES-1:0] engine_reg;
+  reg [            1:0] bank_reg;
+  reg [   DCOUNT_W-1:0] read_addr_reg;
+  reg [   DCOUNT_W-1:0] read_count_reg;
+  reg [   DCOUNT_W-1:0] middle_start_reg;
+  reg                   gather_stopped_reg;
+  reg [   VECTOR_W-1:0] vector_reg;
+  reg [ NUM_GROUPS-1:0] group_any_reg;
 
-  reg                   stage_valid;
-  reg [            1:0] stage_kind;
-  reg [   WROUND_W-1:0] stage_offset;
-  reg [   DCOUNT_W-1:0] stage_addr;
-  reg [     BEAT_W-1:0] stage_beat;
+  // issue stage
+  reg                   stage_valid_reg;
+  reg [            1:0] stage_kind_reg;
+  reg [   WROUND_W-1:0] stage_offset_reg;
+  reg [   DCOUNT_W-1:0] stage_addr_reg;
+  reg [     BEAT_W-1:0] stage_beat_reg;
 
-  reg [     BEAT_W-1:0] fifo_mem       [0:FIFO_DEPTH-1];
-  reg [ FIFO_PTR_W-1:0] fifo_wr_ptr;
-  reg [ FIFO_PTR_W-1:0] fifo_rd_ptr;
-  reg [   FIFO_PTR_W:0] fifo_count;
+  // return stage, store read data registered
+  reg                   return_valid_reg;
+  reg [            1:0] return_kind_reg;
+  reg [   WROUND_W-1:0] return_offset_reg;
+  reg [   DCOUNT_W-1:0] return_addr_reg;
+  reg [     BEAT_W-1:0] return_beat_reg;
+  reg                   return_data_valid_reg;
+  reg [   SROUND_W-1:0] return_round_reg;
+  reg [     STAB_W-1:0] return_stab_reg;
+
+  // output FIFO
+  reg [     BEAT_W-1:0] fifo_mem_reg          [0:FIFO_DEPTH-1];
+  reg [ FIFO_PTR_W-1:0] fifo_wr_ptr_reg;
+  reg [ FIFO_PTR_W-1:0] fifo_rd_ptr_reg;
+  reg [   FIFO_PTR_W:0] fifo_count_reg;
 
   // --------------------------------------------------------------------------
   // Bank selection
@@ -129,7 +119,7 @@ module cq_dispatch_loader #(
   reg [     SLOT_W-1:0] following_slot;
 
   always @* begin
-    case (bank)
+    case (bank_reg)
       BANK_CORE: begin
         bank_slot      = plan_bank_slot[SLOT_W+:SLOT_W];
         bank_offset    = plan_bank_offset[WROUND_W+:WROUND_W];
@@ -151,81 +141,179 @@ module cq_dispatch_loader #(
     endcase
   end
 
-  wire [1:0] bank_following = bank + 2'd1;
-  wire [   DCOUNT_W-1:0] following_count = following_used ?
-                                            bank_count[following_slot*DCOUNT_W+:DCOUNT_W] :
-                                            {DCOUNT_W{1'b0}};
+  wire [1:0] bank_following = bank_reg + 2'd1;
+  wire [DCOUNT_W-1:0] following_count = following_used ?
+      bank_count[following_slot*DCOUNT_W+:DCOUNT_W] : {DCOUNT_W{1'b0}};
   wire [SLOT_W-1:0] start_slot = plan_bank_slot[SLOT_W-1:0];
-  wire [   DCOUNT_W-1:0] start_count = plan_bank_used[0] ?
-                                        bank_count[start_slot*DCOUNT_W+:DCOUNT_W] :
-                                        {DCOUNT_W{1'b0}};
+  wire [DCOUNT_W-1:0] start_count = plan_bank_used[0] ?
+      bank_count[start_slot*DCOUNT_W+:DCOUNT_W] : {DCOUNT_W{1'b0}};
+
+  // --------------------------------------------------------------------------
+  // Vector search
+  // --------------------------------------------------------------------------
+  // The vector is searched in groups. A registered flag per group tells
+  // which groups hold a bit, so the lowest set bit is found from the flags
+  // and one group wide search instead of a carry chain across the vector.
+  wire [VECTOR_W-1:0] first_wide;
+  wire [VECTOR_W-1:0] last_wide;
+  wire [VECTOR_W-1:0] vector_rest;
+  wire [NUM_GROUPS-1:0] group_pick = group_any_reg & (~group_any_reg + 1'b1);
+  wire [NUM_GROUPS*STAB_W-1:0] group_stab;
+  reg [STAB_W-1:0] vector_stab;
+  wire vector_empty = ~|group_any_reg;
+
+  generate
+    if (VECTOR_W > NUM_STABS) begin : gen_pad
+      assign first_wide = {{(VECTOR_W - NUM_STABS) {1'b0}}, plan_first_vector};
+      assign last_wide  = {{(VECTOR_W - NUM_STABS) {1'b0}}, plan_last_vector};
+    end else begin : gen_nopad
+      assign first_wide = plan_first_vector;
+      assign last_wide  = plan_last_vector;
+    end
+  endgenerate
+
+  genvar group;
+
+  generate
+    for (group = 0; group < NUM_GROUPS; group = group + 1) begin : gen_group
+      localparam integer GROUP_BASE = group * GROUP_W;
+
+      wire [GROUP_W-1:0] bits = vector_reg[group*GROUP_W+:GROUP_W];
+      wire [GROUP_W-1:0] lowest = bits & (~bits + 1'b1);
+      wire [GROUP_W-1:0] rest = bits & (bits - 1'b1);
+      reg  [ STAB_W-1:0] stab;
+
+      always @* begin : encode_group
+        integer bit_index;
+        stab = GROUP_BASE[STAB_W-1:0];
+        for (bit_index = 0; bit_index < GROUP_W; bit_index = bit_index + 1) begin
+          if (lowest[bit_index]) stab = stab | bit_index[STAB_W-1:0];
+        end
+      end
+
+      assign group_stab[group*STAB_W+:STAB_W] = stab;
+      assign vector_rest[group*GROUP_W+:GROUP_W] = group_pick[group] ? rest : bits;
+    end
+  endgenerate
+
+  always @* begin : select_group
+    integer select_index;
+    vector_stab = {STAB_W{1'b0}};
+    for (select_index = 0; select_index < NUM_GROUPS; select_index = select_index + 1) begin
+      if (group_pick[select_index]) begin
+        vector_stab = vector_stab | group_stab[select_index*STAB_W+:STAB_W];
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Issue control
   // --------------------------------------------------------------------------
-  // A beat is issued only when the FIFO can take it even if the engine stalls,
-  // so def_ready never reaches the store read port combinationally.
-  wire [FIFO_PTR_W:0] fifo_claimed = fifo_count + {{FIFO_PTR_W{1'b0}}, stage_valid};
+  // A beat is issued only when the FIFO can take it even if the engine
+  // stalls, counting both stages in flight, so def_ready never reaches the
+  // store read port combinationally.
+  wire [FIFO_PTR_W:0] fifo_claimed = fifo_count_reg +
+      {{FIFO_PTR_W{1'b0}}, stage_valid_reg} + {{FIFO_PTR_W{1'b0}}, return_valid_reg};
   wire credit = fifo_claimed < FIFO_FULL;
-  wire reads_left = read_addr != read_count;
-  wire vector_empty = ~|vector;
+  wire reads_left = read_addr_reg != read_count_reg;
+  wire pipe_clear = !stage_valid_reg && !return_valid_reg;
 
-  wire issue_copy = (phase == PHASE_BANK) && reads_left && credit;
-  wire issue_gather = (phase == PHASE_GATHER) && reads_left && !gather_stopped && credit;
-  wire issue_stream = (phase == PHASE_STREAM) && reads_left && credit;
-  wire issue_first = (phase == PHASE_FIRST) && !vector_empty && credit;
-  wire issue_last = (phase == PHASE_LAST) && !vector_empty && credit;
-  wire issue_end = (phase == PHASE_END) && credit;
+  wire issue_copy = (phase_reg == PHASE_BANK) && reads_left && credit;
+  wire issue_gather = (phase_reg == PHASE_GATHER) && reads_left && !gather_stopped_reg && credit;
+  wire issue_stream = (phase_reg == PHASE_STREAM) && reads_left && credit;
+  wire issue_first = (phase_reg == PHASE_FIRST) && !vector_empty && credit;
+  wire issue_last = (phase_reg == PHASE_LAST) && !vector_empty && credit;
+  wire issue_end = (phase_reg == PHASE_END) && credit;
   wire issue_read = issue_copy || issue_gather || issue_stream;
   wire issue_beat = issue_first || issue_last || issue_end;
 
   assign store_rd_valid = issue_read;
   assign store_rd_slot  = bank_slot;
-  assign store_rd_addr  = read_addr[DEFECT_W-1:0];
+  assign store_rd_addr  = read_addr_reg[DEFECT_W-1:0];
 
   // --------------------------------------------------------------------------
-  // Lowest set bit of the vector
+  // Issue stage
   // --------------------------------------------------------------------------
-  wire [NUM_STABS-1:0] vector_lowest = vector & (~vector + 1'b1);
-  wire [NUM_STABS-1:0] vector_rest = vector & (vector - 1'b1);
-  reg  [   STAB_W-1:0] vector_stab;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg  <= 1'b0;
+      stage_kind_reg   <= STAGE_COPY;
+      stage_offset_reg <= {WROUND_W{1'b0}};
+      stage_addr_reg   <= {DCOUNT_W{1'b0}};
+      stage_beat_reg   <= {BEAT_W{1'b0}};
+    end else begin
+      stage_valid_reg  <= issue_read || issue_beat;
+      stage_offset_reg <= bank_offset;
+      stage_addr_reg   <= read_addr_reg;
+      if (issue_copy) stage_kind_reg <= STAGE_COPY;
+      else if (issue_gather) stage_kind_reg <= STAGE_GATHER;
+      else if (issue_stream) stage_kind_reg <= STAGE_STREAM;
+      else stage_kind_reg <= STAGE_BEAT;
+      if (issue_first) begin
+        stage_beat_reg <= {1'b0, {WROUND_W{1'b0}}, vector_stab};
+      end else if (issue_last) begin
+        stage_beat_reg <= {1'b0, {(WROUND_W - SROUND_W) {1'b0}}, plan_last_round, vector_stab};
+      end else if (issue_end) begin
+        stage_beat_reg <= {1'b1, {WROUND_W{1'b0}}, {STAB_W{1'b0}}};
+      end
+    end
+  end
 
-  always @* begin : encode_lowest
-    integer bit_index;
-    vector_stab = {STAB_W{1'b0}};
-    for (bit_index = 0; bit_index < NUM_STABS; bit_index = bit_index + 1) begin
-      if (vector_lowest[bit_index]) vector_stab = vector_stab | bit_index[STAB_W-1:0];
+  // --------------------------------------------------------------------------
+  // Return stage
+  // --------------------------------------------------------------------------
+  // The store read data is registered before it is compared or added, so
+  // the path from the store RAMs ends here.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      return_valid_reg      <= 1'b0;
+      return_kind_reg       <= STAGE_COPY;
+      return_offset_reg     <= {WROUND_W{1'b0}};
+      return_addr_reg       <= {DCOUNT_W{1'b0}};
+      return_beat_reg       <= {BEAT_W{1'b0}};
+      return_data_valid_reg <= 1'b0;
+      return_round_reg      <= {SROUND_W{1'b0}};
+      return_stab_reg       <= {STAB_W{1'b0}};
+    end else begin
+      return_valid_reg      <= stage_valid_reg;
+      return_kind_reg       <= stage_kind_reg;
+      return_offset_reg     <= stage_offset_reg;
+      return_addr_reg       <= stage_addr_reg;
+      return_beat_reg       <= stage_beat_reg;
+      return_data_valid_reg <= store_rd_data_valid;
+      return_round_reg      <= store_rd_round;
+      return_stab_reg       <= store_rd_stab;
     end
   end
 
   // --------------------------------------------------------------------------
   // Stage resolution
   // --------------------------------------------------------------------------
-  wire stage_store = stage_valid && (stage_kind != STAGE_BEAT) && store_rd_data_valid;
-  wire [WROUND_W-1:0] store_round_wide = {{(WROUND_W - SROUND_W) {1'b0}}, store_rd_round};
-  wire store_round_zero = store_rd_round == {SROUND_W{1'b0}};
-  wire store_round_last = store_rd_round == plan_last_round;
-  wire [NUM_STABS-1:0] store_stab_bit = {{(NUM_STABS - 1) {1'b0}}, 1'b1} << store_rd_stab;
+  wire return_store = return_valid_reg && (return_kind_reg != STAGE_BEAT) && return_data_valid_reg;
+  wire [WROUND_W-1:0] return_round_wide = {{(WROUND_W - SROUND_W) {1'b0}}, return_round_reg};
+  wire return_round_zero = return_round_reg == {SROUND_W{1'b0}};
+  wire return_round_last = return_round_reg == plan_last_round;
+  wire [VECTOR_W-1:0] return_stab_bit = {{(VECTOR_W - 1) {1'b0}}, 1'b1} << return_stab_reg;
 
-  wire gather_hit = stage_store && (stage_kind == STAGE_GATHER) && !gather_stopped;
-  wire gather_toggle = gather_hit && store_round_zero;
-  wire gather_stop = gather_hit && !store_round_zero;
-  wire stream_hit = stage_store && (stage_kind == STAGE_STREAM);
-  wire stream_toggle = stream_hit && store_round_last;
+  wire gather_hit = return_store && (return_kind_reg == STAGE_GATHER) && !gather_stopped_reg;
+  wire gather_toggle = gather_hit && return_round_zero;
+  wire gather_stop = gather_hit && !return_round_zero;
+  wire stream_hit = return_store && (return_kind_reg == STAGE_STREAM);
+  wire stream_toggle = stream_hit && return_round_last;
 
   reg push;
   reg [BEAT_W-1:0] push_beat;
 
   always @* begin
     push      = 1'b0;
-    push_beat = {1'b0, store_round_wide + stage_offset, store_rd_stab};
-    if (stage_valid) begin
-      case (stage_kind)
-        STAGE_COPY:   push = store_rd_data_valid;
-        STAGE_STREAM: push = store_rd_data_valid && !store_round_last;
+    push_beat = {1'b0, return_round_wide + return_offset_reg, return_stab_reg};
+    if (return_valid_reg) begin
+      case (return_kind_reg)
+        STAGE_COPY:   push = return_data_valid_reg;
+        STAGE_STREAM: push = return_data_valid_reg && !return_round_last;
         STAGE_BEAT: begin
           push      = 1'b1;
-          push_beat = stage_beat;
+          push_beat = return_beat_reg;
         end
         default:      push = 1'b0;
       endcase
@@ -235,11 +323,11 @@ module cq_dispatch_loader #(
   // --------------------------------------------------------------------------
   // Output FIFO
   // --------------------------------------------------------------------------
-  wire fifo_nonempty = fifo_count != {(FIFO_PTR_W + 1) {1'b0}};
-  wire pop = fifo_nonempty && |(def_ready & engine);
-  wire [BEAT_W-1:0] fifo_head = fifo_mem[fifo_rd_ptr];
+  wire fifo_nonempty = fifo_count_reg != {(FIFO_PTR_W + 1) {1'b0}};
+  wire pop = fifo_nonempty && |(def_ready & engine_reg);
+  wire [BEAT_W-1:0] fifo_head = fifo_mem_reg[fifo_rd_ptr_reg];
 
-  assign def_valid = engine & {NUM_ENGINES{fifo_nonempty}};
+  assign def_valid = engine_reg & {NUM_ENGINES{fifo_nonempty}};
   assign def_end   = fifo_head[BEAT_W-1];
   assign def_round = fifo_head[STAB_W+:WROUND_W];
   assign def_stab  = fifo_head[STAB_W-1:0];
@@ -248,142 +336,143 @@ module cq_dispatch_loader #(
     integer entry;
     if (!rst_n) begin
       for (entry = 0; entry < FIFO_DEPTH; entry = entry + 1) begin
-        fifo_mem[entry] <= {BEAT_W{1'b0}};
+        fifo_mem_reg[entry] <= {BEAT_W{1'b0}};
       end
-      fifo_wr_ptr <= {FIFO_PTR_W{1'b0}};
-      fifo_rd_ptr <= {FIFO_PTR_W{1'b0}};
-      fifo_count  <= {(FIFO_PTR_W + 1) {1'b0}};
+      fifo_wr_ptr_reg <= {FIFO_PTR_W{1'b0}};
+      fifo_rd_ptr_reg <= {FIFO_PTR_W{1'b0}};
+      fifo_count_reg  <= {(FIFO_PTR_W + 1) {1'b0}};
     end else begin
-      if (push) fifo_mem[fifo_wr_ptr] <= push_beat;
-      if (push) fifo_wr_ptr <= fifo_wr_ptr + 1'b1;
-      if (pop) fifo_rd_ptr <= fifo_rd_ptr + 1'b1;
-      if (push && !pop) fifo_count <= fifo_count + 1'b1;
-      else if (pop && !push) fifo_count <= fifo_count - 1'b1;
+      if (push) fifo_mem_reg[fifo_wr_ptr_reg] <= push_beat;
+      if (push) fifo_wr_ptr_reg <= fifo_wr_ptr_reg + 1'b1;
+      if (pop) fifo_rd_ptr_reg <= fifo_rd_ptr_reg + 1'b1;
+      if (push && !pop) fifo_count_reg <= fifo_count_reg + 1'b1;
+      else if (pop && !push) fifo_count_reg <= fifo_count_reg - 1'b1;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Issue stage
+  // Vector update
   // --------------------------------------------------------------------------
+  wire single_round = plan_last_round == {SROUND_W{1'b0}};
+  wire vector_start = (phase_reg == PHASE_IDLE) && start;
+  wire vector_reload = (phase_reg == PHASE_FIRST) && vector_empty && !single_round;
+
+  reg [VECTOR_W-1:0] vector_next;
+  reg [NUM_GROUPS-1:0] group_any_next;
+
+  always @* begin
+    vector_next = vector_reg;
+    if (issue_first || issue_last) vector_next = vector_rest;
+    if (gather_toggle || stream_toggle) vector_next = vector_reg ^ return_stab_bit;
+    if (vector_start) begin
+      vector_next = first_wide ^ (single_round ? last_wide : {VECTOR_W{1'b0}});
+    end
+    if (vector_reload) vector_next = last_wide;
+  end
+
+  always @* begin : group_flags
+    integer flag_index;
+    for (flag_index = 0; flag_index < NUM_GROUPS; flag_index = flag_index + 1) begin
+      group_any_next[flag_index] = |vector_next[flag_index*GROUP_W+:GROUP_W];
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid  <= 1'b0;
-      stage_kind   <= STAGE_COPY;
-      stage_offset <= {WROUND_W{1'b0}};
-      stage_addr   <= {DCOUNT_W{1'b0}};
-      stage_beat   <= {BEAT_W{1'b0}};
+      vector_reg    <= {VECTOR_W{1'b0}};
+      group_any_reg <= {NUM_GROUPS{1'b0}};
     end else begin
-      stage_valid  <= issue_read || issue_beat;
-      stage_offset <= bank_offset;
-      stage_addr   <= read_addr;
-      if (issue_copy) stage_kind <= STAGE_COPY;
-      else if (issue_gather) stage_kind <= STAGE_GATHER;
-      else if (issue_stream) stage_kind <= STAGE_STREAM;
-      else stage_kind <= STAGE_BEAT;
-      if (issue_first) begin
-        stage_beat <= {1'b0, {WROUND_W{1'b0}}, vector_stab};
-      end else if (issue_last) begin
-        stage_beat <= {1'b0, {(WROUND_W - SROUND_W) {1'b0}}, plan_last_round, vector_stab};
-      end else if (issue_end) begin
-        stage_beat <= {1'b1, {WROUND_W{1'b0}}, {STAB_W{1'b0}}};
-      end
+      vector_reg    <= vector_next;
+      group_any_reg <= group_any_next;
     end
   end
 
   // --------------------------------------------------------------------------
   // Phase sequence
   // --------------------------------------------------------------------------
-  wire single_round = plan_last_round == {SROUND_W{1'b0}};
-  wire stage_clear = !stage_valid;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      phase          <= PHASE_IDLE;
-      engine         <= {NUM_ENGINES{1'b0}};
-      bank           <= BANK_BELOW;
-      read_addr      <= {DCOUNT_W{1'b0}};
-      read_count     <= {DCOUNT_W{1'b0}};
-      middle_start   <= {DCOUNT_W{1'b0}};
-      gather_stopped <= 1'b0;
-      vector         <= {NUM_STABS{1'b0}};
+      phase_reg          <= PHASE_IDLE;
+      engine_reg         <= {NUM_ENGINES{1'b0}};
+      bank_reg           <= BANK_BELOW;
+      read_addr_reg      <= {DCOUNT_W{1'b0}};
+      read_count_reg     <= {DCOUNT_W{1'b0}};
+      middle_start_reg   <= {DCOUNT_W{1'b0}};
+      gather_stopped_reg <= 1'b0;
     end else begin
-      if (issue_read) read_addr <= read_addr + 1'b1;
-      if (issue_first || issue_last) vector <= vector_rest;
-      if (gather_toggle || stream_toggle) vector <= vector ^ store_stab_bit;
+      if (issue_read) read_addr_reg <= read_addr_reg + 1'b1;
       if (gather_stop) begin
-        gather_stopped <= 1'b1;
-        middle_start   <= stage_addr;
+        gather_stopped_reg <= 1'b1;
+        middle_start_reg   <= return_addr_reg;
       end
 
-      case (phase)
+      case (phase_reg)
         PHASE_IDLE: begin
           if (start) begin
-            engine <= start_engine;
-            bank <= BANK_BELOW;
-            read_addr <= {DCOUNT_W{1'b0}};
-            read_count <= start_count;
-            middle_start <= start_count;
-            gather_stopped <= 1'b0;
-            vector <= plan_first_vector ^ (single_round ? plan_last_vector : {NUM_STABS{1'b0}});
-            if (plan_skip) phase <= PHASE_END;
-            else if (plan_type == WIN_A) phase <= PHASE_BANK;
-            else phase <= PHASE_GATHER;
+            engine_reg         <= start_engine;
+            bank_reg           <= BANK_BELOW;
+            read_addr_reg      <= {DCOUNT_W{1'b0}};
+            read_count_reg     <= start_count;
+            middle_start_reg   <= start_count;
+            gather_stopped_reg <= 1'b0;
+            if (plan_skip) phase_reg <= PHASE_END;
+            else if (plan_type == WIN_A) phase_reg <= PHASE_BANK;
+            else phase_reg <= PHASE_GATHER;
           end
         end
 
         // A window banks in window order
         PHASE_BANK: begin
           if (!reads_left) begin
-            if (bank == BANK_ABOVE) begin
-              phase <= PHASE_END;
+            if (bank_reg == BANK_ABOVE) begin
+              phase_reg <= PHASE_END;
             end else begin
-              bank       <= bank_following;
-              read_addr  <= {DCOUNT_W{1'b0}};
-              read_count <= following_count;
+              bank_reg       <= bank_following;
+              read_addr_reg  <= {DCOUNT_W{1'b0}};
+              read_count_reg <= following_count;
             end
           end
         end
 
         // B window first round
         PHASE_GATHER: begin
-          if ((gather_stopped || !reads_left) && stage_clear) phase <= PHASE_FIRST;
+          if ((gather_stopped_reg || !reads_left) && pipe_clear) phase_reg <= PHASE_FIRST;
         end
 
         PHASE_FIRST: begin
           if (vector_empty) begin
             if (single_round) begin
-              phase <= PHASE_END;
+              phase_reg <= PHASE_END;
             end else begin
-              vector    <= plan_last_vector;
-              read_addr <= middle_start;
-              phase     <= PHASE_STREAM;
+              read_addr_reg <= middle_start_reg;
+              phase_reg     <= PHASE_STREAM;
             end
           end
         end
 
         // B window middle rounds, last round into the vector
         PHASE_STREAM: begin
-          if (!reads_left && stage_clear) phase <= PHASE_LAST;
+          if (!reads_left && pipe_clear) phase_reg <= PHASE_LAST;
         end
 
         PHASE_LAST: begin
-          if (vector_empty) phase <= PHASE_END;
+          if (vector_empty) phase_reg <= PHASE_END;
         end
 
         PHASE_END: begin
-          if (issue_end) phase <= PHASE_DRAIN;
+          if (issue_end) phase_reg <= PHASE_DRAIN;
         end
 
         default: begin
-          if (stage_clear && !fifo_nonempty) begin
-            engine <= {NUM_ENGINES{1'b0}};
-            phase  <= PHASE_IDLE;
+          if (pipe_clear && !fifo_nonempty) begin
+            engine_reg <= {NUM_ENGINES{1'b0}};
+            phase_reg  <= PHASE_IDLE;
           end
         end
       endcase
     end
   end
 
-  assign done = (phase == PHASE_DRAIN) && stage_clear && !fifo_nonempty;
+  assign done = (phase_reg == PHASE_DRAIN) && pipe_clear && !fifo_nonempty;
 
 endmodule

@@ -44,13 +44,13 @@ bind cq_dispatcher cq_dispatcher_checker #(
     .commit_seq         (commit_seq),
     .windows_waiting    (windows_waiting),
     .ring_occupancy     (ring_occupancy),
-    .ready_q            (ready_q),
+    .ready_reg          (u_slots.ready_reg),
     .pick               (pick),
     .pick_slot          (pick_slot),
-    .first_we           (first_we),
-    .last_we            (last_we),
-    .above_slot         (above_slot),
-    .below_slot         (below_slot),
-    .art_sel_seq        (art_sel_seq),
-    .fifo_count         (loader.fifo_count)
+    .first_we           (u_art.first_we),
+    .last_we            (u_art.last_we),
+    .above_slot         (u_art.above_slot),
+    .below_slot         (u_art.below_slot),
+    .art_sel_seq        (u_art.art_sel_seq),
+    .fifo_count         (u_loader.fifo_count_reg)
 );

@@ -7,52 +7,52 @@ module cq_dispatcher_checker #(
     parameter integer MAX_DEFECTS = 1024,
     parameter integer RING_SLOTS  = 8
 ) (
-    clk,
-    rst_n,
-    seg_open_valid,
-    seg_open_seq,
-    seg_open_first,
-    seg_open_index,
-    seg_close_valid,
-    seg_close_seq,
-    seg_close_last,
-    slot_free,
-    store_rd_valid,
-    store_rd_data_valid,
-    desc_valid,
-    desc_ready,
-    desc_type,
-    desc_seq,
-    desc_index,
-    desc_rounds,
-    desc_open_below,
-    desc_open_above,
-    desc_core_first,
-    desc_core_last,
-    desc_ws,
-    desc_wt,
-    desc_last,
-    desc_reason,
-    def_valid,
-    def_ready,
-    def_round,
-    def_stab,
-    def_end,
-    art_valid,
-    art_ready,
-    commit_valid,
-    commit_seq,
-    windows_waiting,
-    ring_occupancy,
-    ready_q,
-    pick,
-    pick_slot,
-    first_we,
-    last_we,
-    above_slot,
-    below_slot,
-    art_sel_seq,
-    fifo_count
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               seg_open_valid,
+    input logic [                       15:0] seg_open_seq,
+    input logic                               seg_open_first,
+    input logic [                       15:0] seg_open_index,
+    input logic                               seg_close_valid,
+    input logic [                       15:0] seg_close_seq,
+    input logic                               seg_close_last,
+    input logic [             RING_SLOTS-1:0] slot_free,
+    input logic                               store_rd_valid,
+    input logic                               store_rd_data_valid,
+    input logic [            NUM_ENGINES-1:0] desc_valid,
+    input logic [            NUM_ENGINES-1:0] desc_ready,
+    input logic                               desc_type,
+    input logic [                       15:0] desc_seq,
+    input logic [                       15:0] desc_index,
+    input logic [      $clog2(3 * D + 1)-1:0] desc_rounds,
+    input logic                               desc_open_below,
+    input logic                               desc_open_above,
+    input logic [      $clog2(3 * D + 1)-1:0] desc_core_first,
+    input logic [      $clog2(3 * D + 1)-1:0] desc_core_last,
+    input logic [                        2:0] desc_ws,
+    input logic [                        2:0] desc_wt,
+    input logic                               desc_last,
+    input logic [                        4:0] desc_reason,
+    input logic [            NUM_ENGINES-1:0] def_valid,
+    input logic [            NUM_ENGINES-1:0] def_ready,
+    input logic [      $clog2(3 * D + 1)-1:0] def_round,
+    input logic [$clog2((D * D - 1) / 2)-1:0] def_stab,
+    input logic                               def_end,
+    input logic [            NUM_ENGINES-1:0] art_valid,
+    input logic [            NUM_ENGINES-1:0] art_ready,
+    input logic                               commit_valid,
+    input logic [                       15:0] commit_seq,
+    input logic [                        3:0] windows_waiting,
+    input logic [       $clog2(RING_SLOTS):0] ring_occupancy,
+    input logic [             RING_SLOTS-1:0] ready_reg,
+    input logic                               pick,
+    input logic [     $clog2(RING_SLOTS)-1:0] pick_slot,
+    input logic                               first_we,
+    input logic                               last_we,
+    input logic [     $clog2(RING_SLOTS)-1:0] above_slot,
+    input logic [     $clog2(RING_SLOTS)-1:0] below_slot,
+    input logic [                       15:0] art_sel_seq,
+    input logic [                        2:0] fifo_count
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -61,56 +61,6 @@ module cq_dispatcher_checker #(
 
   localparam integer FIFO_DEPTH = 4;
   localparam integer DESC_FIELDS_W = 4 + SEQ_W + SEGIDX_W + 3 * WROUND_W + 2 * WEIGHT_W + REASON_W;
-
-  // --------------------------------------------------------------------------
-  // Ports
-  // --------------------------------------------------------------------------
-  input clk;
-  input rst_n;
-  input seg_open_valid;
-  input [SEQ_W-1:0] seg_open_seq;
-  input seg_open_first;
-  input [SEGIDX_W-1:0] seg_open_index;
-  input seg_close_valid;
-  input [SEQ_W-1:0] seg_close_seq;
-  input seg_close_last;
-  input [RING_SLOTS-1:0] slot_free;
-  input store_rd_valid;
-  input store_rd_data_valid;
-  input [NUM_ENGINES-1:0] desc_valid;
-  input [NUM_ENGINES-1:0] desc_ready;
-  input desc_type;
-  input [SEQ_W-1:0] desc_seq;
-  input [SEGIDX_W-1:0] desc_index;
-  input [WROUND_W-1:0] desc_rounds;
-  input desc_open_below;
-  input desc_open_above;
-  input [WROUND_W-1:0] desc_core_first;
-  input [WROUND_W-1:0] desc_core_last;
-  input [WEIGHT_W-1:0] desc_ws;
-  input [WEIGHT_W-1:0] desc_wt;
-  input desc_last;
-  input [REASON_W-1:0] desc_reason;
-  input [NUM_ENGINES-1:0] def_valid;
-  input [NUM_ENGINES-1:0] def_ready;
-  input [WROUND_W-1:0] def_round;
-  input [STAB_W-1:0] def_stab;
-  input def_end;
-  input [NUM_ENGINES-1:0] art_valid;
-  input [NUM_ENGINES-1:0] art_ready;
-  input commit_valid;
-  input [SEQ_W-1:0] commit_seq;
-  input [3:0] windows_waiting;
-  input [SLOT_W:0] ring_occupancy;
-  input [RING_SLOTS-1:0] ready_q;
-  input pick;
-  input [SLOT_W-1:0] pick_slot;
-  input first_we;
-  input last_we;
-  input [SLOT_W-1:0] above_slot;
-  input [SLOT_W-1:0] below_slot;
-  input [SEQ_W-1:0] art_sel_seq;
-  input [2:0] fifo_count;
 
   // --------------------------------------------------------------------------
   // Shadow slot table
@@ -331,14 +281,14 @@ module cq_dispatcher_checker #(
            (shadow_committed[NEXT] && shadow_seq[NEXT] == shadow_seq[slot] + 1'b1)));
 
       ready_allocated :
-      assert property (@(posedge clk) disable iff (!rst_n || !past_ok) ready_q[slot] |-> $past(
+      assert property (@(posedge clk) disable iff (!rst_n || !past_ok) ready_reg[slot] |-> $past(
           !slot_free[slot]
       ));
 
       // Oldest first: no ready window is closer to the next commit than the pick.
       pick_oldest :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       pick && ready_q[slot] |->
+                       pick && ready_reg[slot] |->
                        SEQ_W'(shadow_seq[slot] - commit_next) >=
                        SEQ_W'(shadow_seq[pick_slot] - commit_next));
     end
