@@ -1,5 +1,5 @@
 // ============================================================================
-// cq_dispatcher_binds.sv : binds the dispatcher checker
+// cq_dispatcher_binds.sv : binds the dispatcher and loader checkers
 // ============================================================================
 bind cq_dispatcher cq_dispatcher_checker #(
     .D          (D),
@@ -53,4 +53,21 @@ bind cq_dispatcher cq_dispatcher_checker #(
     .below_slot         (u_art.below_slot),
     .art_sel_seq        (u_art.art_sel_seq),
     .fifo_count         (u_loader.fifo_count_reg)
+);
+
+bind cq_dispatch_loader cq_dispatch_loader_checker #(
+    .NUM_STABS (NUM_STABS),
+    .GROUP_W   (GROUP_W),
+    .NUM_GROUPS(NUM_GROUPS),
+    .FIFO_DEPTH(FIFO_DEPTH)
+) loader_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .vector_reg           (vector_reg),
+    .group_any_reg        (group_any_reg),
+    .stage_valid_reg      (stage_valid_reg),
+    .return_valid_reg     (return_valid_reg),
+    .return_read          (return_kind_reg != STAGE_BEAT),
+    .return_data_valid_reg(return_data_valid_reg),
+    .fifo_count_reg       (fifo_count_reg)
 );
