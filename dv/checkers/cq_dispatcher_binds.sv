@@ -1,5 +1,5 @@
 // ============================================================================
-// cq_dispatcher_binds.sv : binds the dispatcher checker
+// cq_dispatcher_binds.sv : binds the dispatcher and loader checkers
 // ============================================================================
 bind cq_dispatcher cq_dispatcher_checker #(
     .D          (D),
@@ -44,13 +44,30 @@ bind cq_dispatcher cq_dispatcher_checker #(
     .commit_seq         (commit_seq),
     .windows_waiting    (windows_waiting),
     .ring_occupancy     (ring_occupancy),
-    .ready_q            (ready_q),
+    .ready_reg          (u_slots.ready_reg),
     .pick               (pick),
     .pick_slot          (pick_slot),
-    .first_we           (first_we),
-    .last_we            (last_we),
-    .above_slot         (above_slot),
-    .below_slot         (below_slot),
-    .art_sel_seq        (art_sel_seq),
-    .fifo_count         (loader.fifo_count)
+    .first_we           (u_art.first_we),
+    .last_we            (u_art.last_we),
+    .above_slot         (u_art.above_slot),
+    .below_slot         (u_art.below_slot),
+    .art_sel_seq        (u_art.art_sel_seq),
+    .fifo_count         (u_loader.fifo_count_reg)
+);
+
+bind cq_dispatch_loader cq_dispatch_loader_checker #(
+    .NUM_STABS (NUM_STABS),
+    .GROUP_W   (GROUP_W),
+    .NUM_GROUPS(NUM_GROUPS),
+    .FIFO_DEPTH(FIFO_DEPTH)
+) loader_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .vector_reg           (vector_reg),
+    .group_any_reg        (group_any_reg),
+    .stage_valid_reg      (stage_valid_reg),
+    .return_valid_reg     (return_valid_reg),
+    .return_read          (return_kind_reg != STAGE_BEAT),
+    .return_data_valid_reg(return_data_valid_reg),
+    .fifo_count_reg       (fifo_count_reg)
 );
