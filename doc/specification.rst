@@ -603,6 +603,106 @@ No cycle runs from one RAM's read data through compare, select and address
 arithmetic into another RAM's address. Such a path is cut by a register,
 and the cycle it costs is part of the schedule.
 
+7.8 Engine schedule
+-------------------
+
+The engine runs one phase at a time, and each phase owns the tables it
+uses. After reset it runs the tag initialization, and for each decoded
+window it runs the scrub, the load, growth rounds of scan and fusion, and
+the peel handover. A window with reasons set only takes its end beat. Every
+table address is taken from a register, with one exception: during a root
+walk the parent pointer read from the cluster table is the next address of
+the same table, through one compare and a select and with no arithmetic.
+
+The phases use the tables as the next table shows (R read, W write).
+
+============ ======================== ====== ======= ==== ====== ========= ==========
+Phase        Cycles                   Node   Cluster Link Fusion Odd lists Edge banks
+============ ======================== ====== ======= ==== ====== ========= ==========
+Init         one per node             W      .       .    .      .         W (clear)
+Scrub        29 at ``D = 17``         W      .       .    .      .         W (clear)
+Load         one per defect beat      W      W       .    .      W         .
+Scan         see below                .      R, W    R, W W      R, W      R, W
+Fusion       see below                R, W   R, W    W    R      W         .
+Peel         until the peeler is done .      R       R, W .      .         R
+============ ======================== ====== ======= ==== ====== ========= ==========
+
+The scan of a growth round reads the odd list of the round and walks the
+frontier of every odd root it finds. Its steps are given in the next table.
+A skipped list entry costs two cycles (Head and Check), and a walked
+cluster costs two cycles per frontier node and three more.
+
+====== ============================ ==================================================
+Step   Cycles                       Accesses
+====== ============================ ==================================================
+Fetch  one per round and restart    odd list read of the entry
+Latch  one per round and restart    none, the entry goes to a register
+Head   one per entry                cluster read of the entry, odd list read of the next entry
+Check  one per entry                none, the header is tested for root, odd and seen
+Grow   one per frontier node        edge grow request (banks read), link read of the node
+Step   one per frontier node        banks written back, link write and fusion write of the node before
+End    one per walked cluster       cluster write of the header, link write and fusion write of the last node, odd list append
+====== ============================ ==================================================
+
+The link table is read only in Grow cycles and written only in Step and End
+cycles. The response of each node is therefore held for one step, and the
+node is appended to the kept list and to the fusion list in the next Step or
+End cycle. The edge banks are read in Grow and written back in the next
+cycle, so grow requests are two cycles apart.
+
+The fusion of a growth round reads the fusion list and handles each newly
+full direction of each entry in the steps of the next table.
+
+====== ============================ ==================================================
+Step   Cycles                       Accesses
+====== ============================ ==================================================
+Next   one per round                fusion list read of the first entry
+Entry  one per entry                fusion list read of the next entry
+Dir    one per edge                 cluster read at the entry's cluster index
+Root A one per parent step          cluster read of the parent, or the boundary write at the root, node read of the far end
+Meet   one per node edge            none, the node entry goes to registers
+Join   one per added node           node write, link write at the tail, cluster write
+Read B one per edge to a cluster    cluster read at the node's cluster index
+Root B one per parent step          cluster read of the parent
+Union  one per edge to a cluster    node write (path compression), cluster write of the winner, link write, odd list append
+Loser  one per union                cluster write of the loser
+====== ============================ ==================================================
+
+When a round scans no odd root, the engine starts the peeler in the next
+cycle. From then on the peeler drives the cluster read port, the edge
+request and the link port, and the engine drives none of them. The peeler's
+``link_rd_en`` and ``link_wr_en`` select the read or the write of the one
+link port, and the two are never high in the same cycle.
+
+The schedule handles the following hazards.
+
+* Read of an entry whose write is in flight. The edge banks are written in
+  the cycle after a grow request, and the next request comes later, so it
+  reads the new support. The walk writes the link of a kept node only after
+  that node has been read, so no append changes a link still to be walked.
+  The header of a walked cluster is written in End before the next Head, so
+  a later entry naming the same root sees its seen bit and is skipped. A
+  root walk reads entries written in earlier cycles. The two odd lists are
+  read and written in different halves, and the fusion list is written only
+  by the scan and read only by the fusion.
+* Peeler and engine on a shared table. The phase register selects the
+  owner of every port, so the two never access a table in the same cycle.
+  The bound checker asserts that the peeler never reads and writes the link
+  table in one cycle and that no edge bank is read and written in one
+  cycle.
+* Stall in mid-window. With ``def_valid`` low the engine waits in the load
+  with no table access, because each defect is written in the cycle of its
+  beat. With ``res_ready`` or ``art_ready`` low it holds its results and
+  accesses no table. Scan, fusion and peel depend on no handshake and never
+  stall.
+* Reset in mid-window. Every phase register returns to the tag
+  initialization, and the response stage of the edge support is emptied.
+  The initialization rewrites tag 0 into every node and edge entry, and the
+  peeler clears its own state, so a write cut short by the reset leaves no
+  entry with a live tag. The cluster, link, fusion and odd list tables are
+  not cleared, because a window reads no entry of them that it has not
+  written.
+
 8 Generation tags
 =================
 

@@ -9,6 +9,9 @@ rtl/cq_stab_rom.v
 rtl/cq_edge_support.v
 rtl/cq_engine_tables.v
 rtl/cq_uf_merge.v
+rtl/cq_engine_scrub.v
+rtl/cq_engine_scan.v
+rtl/cq_engine_fusion.v
 rtl/cq_peel_bfs.v
 rtl/cq_peel_forest.v
 rtl/cq_peel_walk.v

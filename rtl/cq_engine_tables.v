@@ -3,38 +3,44 @@
 // ============================================================================
 
 module cq_engine_tables #(
-    parameter integer D           = 17,
-    parameter integer MAX_DEFECTS = 1024,
-    parameter integer RING_SLOTS  = 8
+    parameter  integer D               = 17,
+    parameter  integer MAX_DEFECTS     = 1024,
+    parameter  integer RING_SLOTS      = 8,
+    localparam integer NODE_BITS       = $clog2(3 * D + 1) + $clog2((D * D - 1) / 2),
+    localparam integer NODE_ADDR_BITS  = $clog2(3 * D * ((D * D - 1) / 2)),
+    localparam integer DEFECT_BITS     = $clog2(MAX_DEFECTS),
+    localparam integer NODE_ENTRY_BITS = 8 + DEFECT_BITS,
+    localparam integer CL_BITS         = 4 * NODE_BITS + 2 * DEFECT_BITS + 9,
+    localparam integer FUSION_BITS     = NODE_BITS + 6 + DEFECT_BITS,
+    localparam integer LIST_ADDR_BITS  = DEFECT_BITS + 2
 ) (
-    clk,
-    node_en,
-    node_we,
-    node_addr,
-    node_wdata,
-    node_rdata,
-    cl_en,
-    cl_we,
-    cl_addr,
-    cl_wdata,
-    cl_rdata,
-    link_re,
-    link_raddr,
-    link_rdata,
-    link_we,
-    link_waddr,
-    link_wdata,
-    fl_en,
-    fl_we,
-    fl_addr,
-    fl_wdata,
-    fl_rdata,
-    ol_re,
-    ol_raddr,
-    ol_rdata,
-    ol_we,
-    ol_waddr,
-    ol_wdata
+    input                        clk,
+    input                        node_en,
+    input                        node_we,
+    input  [ NODE_ADDR_BITS-1:0] node_addr,
+    input  [NODE_ENTRY_BITS-1:0] node_wdata,
+    output [NODE_ENTRY_BITS-1:0] node_rdata,
+    input                        cl_en,
+    input                        cl_we,
+    input  [    DEFECT_BITS-1:0] cl_addr,
+    input  [        CL_BITS-1:0] cl_wdata,
+    output [        CL_BITS-1:0] cl_rdata,
+    input                        link_en,
+    input                        link_we,
+    input  [ NODE_ADDR_BITS-1:0] link_addr,
+    input  [      NODE_BITS-1:0] link_wdata,
+    output [      NODE_BITS-1:0] link_rdata,
+    input                        fl_en,
+    input                        fl_we,
+    input  [ NODE_ADDR_BITS-1:0] fl_addr,
+    input  [    FUSION_BITS-1:0] fl_wdata,
+    output [    FUSION_BITS-1:0] fl_rdata,
+    input                        ol_re,
+    input  [ LIST_ADDR_BITS-1:0] ol_raddr,
+    output [    DEFECT_BITS-1:0] ol_rdata,
+    input                        ol_we,
+    input  [ LIST_ADDR_BITS-1:0] ol_waddr,
+    input  [    DEFECT_BITS-1:0] ol_wdata
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -42,47 +48,13 @@ module cq_engine_tables #(
   `include "cq_engine_layout.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer LIST_ADDR_W = DEFECT_W + 2;
+  localparam integer HALF_DEPTH = 2 * MAX_DEFECTS;
+  localparam integer HALF_ADDR_W = LIST_ADDR_BITS - 1;
+  localparam integer NUM_HALVES = 2;
 
-  input clk;
-
-  // node table, tagged
-  input node_en;
-  input node_we;
-  input [NODE_ADDR_W-1:0] node_addr;
-  input [NODE_ENTRY_W-1:0] node_wdata;
-  output [NODE_ENTRY_W-1:0] node_rdata;
-
-  // cluster table, one entry per defect
-  input cl_en;
-  input cl_we;
-  input [DEFECT_W-1:0] cl_addr;
-  input [CL_W-1:0] cl_wdata;
-  output [CL_W-1:0] cl_rdata;
-
-  // frontier links, shared with the peeler
-  input link_re;
-  input [NODE_ADDR_W-1:0] link_raddr;
-  output [NODE_W-1:0] link_rdata;
-  input link_we;
-  input [NODE_ADDR_W-1:0] link_waddr;
-  input [NODE_W-1:0] link_wdata;
-
-  // fusion list
-  input fl_en;
-  input fl_we;
-  input [NODE_ADDR_W-1:0] fl_addr;
-  input [FUSION_W-1:0] fl_wdata;
-  output [FUSION_W-1:0] fl_rdata;
-
-  // odd-cluster lists, two halves used in turn
-  input ol_re;
-  input [LIST_ADDR_W-1:0] ol_raddr;
-  output [DEFECT_W-1:0] ol_rdata;
-  input ol_we;
-  input [LIST_ADDR_W-1:0] ol_waddr;
-  input [DEFECT_W-1:0] ol_wdata;
-
+  // --------------------------------------------------------------------------
+  // Tables of one entry per node or defect
+  // --------------------------------------------------------------------------
   cq_ram_1rw #(
       .WIDTH(NODE_ENTRY_W),
       .DEPTH(NUM_NODES)
@@ -107,17 +79,16 @@ module cq_engine_tables #(
       .rdata(cl_rdata)
   );
 
-  cq_ram_1r1w #(
+  cq_ram_1rw #(
       .WIDTH(NODE_W),
       .DEPTH(NUM_NODES)
   ) u_link_table (
       .clk  (clk),
-      .re   (link_re),
-      .raddr(link_raddr),
-      .rdata(link_rdata),
+      .en   (link_en),
       .we   (link_we),
-      .waddr(link_waddr),
-      .wdata(link_wdata)
+      .addr (link_addr),
+      .wdata(link_wdata),
+      .rdata(link_rdata)
   );
 
   cq_ram_1rw #(
@@ -132,17 +103,38 @@ module cq_engine_tables #(
       .rdata(fl_rdata)
   );
 
-  cq_ram_1r1w #(
-      .WIDTH(DEFECT_W),
-      .DEPTH(4 * MAX_DEFECTS)
-  ) u_odd_list (
-      .clk  (clk),
-      .re   (ol_re),
-      .raddr(ol_raddr),
-      .rdata(ol_rdata),
-      .we   (ol_we),
-      .waddr(ol_waddr),
-      .wdata(ol_wdata)
-  );
+  // --------------------------------------------------------------------------
+  // Odd lists
+  // --------------------------------------------------------------------------
+  // The top address bit picks the half. A round reads one half and appends
+  // to the other, so each half sees at most one access per cycle.
+  wire [DEFECT_W-1:0] half_rdata[0:NUM_HALVES-1];
+  reg read_half_reg;
+
+  always @(posedge clk) begin
+    if (ol_re) read_half_reg <= ol_raddr[HALF_ADDR_W];
+  end
+
+  genvar gh;
+  generate
+    for (gh = 0; gh < NUM_HALVES; gh = gh + 1) begin : g_half
+      wire read = ol_re && (ol_raddr[HALF_ADDR_W] == gh);
+      wire write = ol_we && (ol_waddr[HALF_ADDR_W] == gh);
+
+      cq_ram_1rw #(
+          .WIDTH(DEFECT_W),
+          .DEPTH(HALF_DEPTH)
+      ) u_odd_list (
+          .clk  (clk),
+          .en   (read || write),
+          .we   (write),
+          .addr (write ? ol_waddr[HALF_ADDR_W-1:0] : ol_raddr[HALF_ADDR_W-1:0]),
+          .wdata(ol_wdata),
+          .rdata(half_rdata[gh])
+      );
+    end
+  endgenerate
+
+  assign ol_rdata = half_rdata[read_half_reg];
 
 endmodule

@@ -3,84 +3,48 @@
 // ============================================================================
 
 module cq_uf_merge #(
-    parameter integer D           = 17,
-    parameter integer CHECK_TYPE  = 0,
-    parameter integer MAX_DEFECTS = 1024,
-    parameter integer RING_SLOTS  = 8
+    parameter  integer D           = 17,
+    parameter  integer CHECK_TYPE  = 0,
+    parameter  integer MAX_DEFECTS = 1024,
+    parameter  integer RING_SLOTS  = 8,
+    localparam integer WROUND_BITS = $clog2(3 * D + 1),
+    localparam integer NODE_BITS   = WROUND_BITS + $clog2((D * D - 1) / 2),
+    localparam integer DEFECT_BITS = $clog2(MAX_DEFECTS),
+    localparam integer DIR_BITS    = 3,
+    localparam integer DIR_COUNT   = 6,
+    localparam integer CL_BITS     = 4 * NODE_BITS + 2 * DEFECT_BITS + 9
 ) (
-    fresh,
-    fusion_entry,
-    fu_node,
-    fu_mask,
-    fu_hint,
-    fu_dir,
-    fu_other,
-    rounds,
-    root_entry,
-    entry_a,
-    entry_b,
-    root_a,
-    root_b,
-    src_node,
-    src_mask,
-    src_hint,
-    pick_dir,
-    pick_bnd,
-    pick_other,
-    entry_bounded,
-    entry_joined,
-    entry_merged,
-    entry_lost,
-    winner,
-    loser,
-    merge_link,
-    merge_tail,
-    merge_head
+    input      [  NODE_BITS-1:0] fu_node,
+    input      [  DIR_COUNT-1:0] fu_mask,
+    input      [   DIR_BITS-1:0] fu_dir,
+    input      [  NODE_BITS-1:0] fu_other,
+    input      [WROUND_BITS-1:0] rounds,
+    // its boundary flag is replaced, never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input      [    CL_BITS-1:0] root_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input      [    CL_BITS-1:0] entry_a,
+    input      [    CL_BITS-1:0] entry_b,
+    input      [DEFECT_BITS-1:0] root_a,
+    input      [DEFECT_BITS-1:0] root_b,
+    output reg [   DIR_BITS-1:0] pick_dir,
+    output reg                   pick_bnd,
+    output reg [  NODE_BITS-1:0] pick_other,
+    output     [    CL_BITS-1:0] entry_bounded,
+    output     [    CL_BITS-1:0] entry_joined,
+    output     [    CL_BITS-1:0] entry_merged,
+    output     [    CL_BITS-1:0] entry_lost,
+    output     [DEFECT_BITS-1:0] winner,
+    output     [DEFECT_BITS-1:0] loser,
+    output                       merge_link,
+    output     [  NODE_BITS-1:0] merge_tail,
+    output     [  NODE_BITS-1:0] merge_head
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "cq_defs.vh"
   `include "cq_engine_layout.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  // fusion entry, fresh from the list or the one in progress
-  input fresh;
-  input [FUSION_W-1:0] fusion_entry;
-  input [NODE_W-1:0] fu_node;
-  input [NUM_DIRS-1:0] fu_mask;
-  input [DEFECT_W-1:0] fu_hint;
-  input [DIR_W-1:0] fu_dir;
-  input [NODE_W-1:0] fu_other;
-  input [WROUND_W-1:0] rounds;
-
-  // roots
-  // its boundary flag is replaced, never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  input [CL_W-1:0] root_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input [CL_W-1:0] entry_a;
-  input [CL_W-1:0] entry_b;
-  input [DEFECT_W-1:0] root_a;
-  input [DEFECT_W-1:0] root_b;
-
-  // decoded edge
-  output [NODE_W-1:0] src_node;
-  output [NUM_DIRS-1:0] src_mask;
-  output [DEFECT_W-1:0] src_hint;
-  output reg [DIR_W-1:0] pick_dir;
-  output reg pick_bnd;
-  output reg [NODE_W-1:0] pick_other;
-
-  // updated entries
-  output [CL_W-1:0] entry_bounded;
-  output [CL_W-1:0] entry_joined;
-  output [CL_W-1:0] entry_merged;
-  output [CL_W-1:0] entry_lost;
-  output [DEFECT_W-1:0] winner;
-  output [DEFECT_W-1:0] loser;
-  output merge_link;
-  output [NODE_W-1:0] merge_tail;
-  output [NODE_W-1:0] merge_head;
 
   // --------------------------------------------------------------------------
   // Root entries
@@ -107,11 +71,8 @@ module cq_uf_merge #(
   // --------------------------------------------------------------------------
   // Fusion edge decode
   // --------------------------------------------------------------------------
-  assign src_node = fresh ? fusion_entry[FUSION_W-1-:NODE_W] : fu_node;
-  assign src_mask = fresh ? fusion_entry[DEFECT_W+:NUM_DIRS] : fu_mask;
-  assign src_hint = fresh ? fusion_entry[DEFECT_W-1:0] : fu_hint;
-  wire [WROUND_W-1:0] fu_round = src_node[NODE_W-1:STAB_W];
-  wire [STAB_W-1:0] fu_stab = src_node[STAB_W-1:0];
+  wire [WROUND_W-1:0] fu_round = fu_node[NODE_W-1:STAB_W];
+  wire [STAB_W-1:0] fu_stab = fu_node[STAB_W-1:0];
   wire [7:0] rom_kind;
   wire [4*STAB_W-1:0] rom_neighbour;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -134,15 +95,14 @@ module cq_uf_merge #(
       .bank_offset  (rom_offset)
   );
 
-  integer k;
-
-  always @(*) begin
+  always @(*) begin : p_pick
+    integer k;
     pick_dir = DIR_NONE;
     for (k = NUM_DIRS - 1; k >= 0; k = k - 1) begin
-      if (src_mask[k]) pick_dir = k[DIR_W-1:0];
+      if (fu_mask[k]) pick_dir = k[DIR_W-1:0];
     end
     pick_bnd   = 1'b0;
-    pick_other = src_node;
+    pick_other = fu_node;
     case (pick_dir)
       DIR_PREV: begin
         pick_bnd   = (fu_round == {WROUND_W{1'b0}});

@@ -40,8 +40,16 @@ module cq_engine_checker #(
     input logic in_load,
     input logic in_root_walk,
     input logic edge_req,
+    input logic edge_grow,
     input logic edge_clear,
     input logic peel_busy,
+    input logic in_peel,
+    input logic peel_link_rd_en,
+    input logic peel_link_wr_en,
+    input logic ol_re,
+    input logic ol_read_half,
+    input logic ol_we,
+    input logic ol_write_half,
 
     // cluster table
     input logic        cl_en,
@@ -68,8 +76,8 @@ module cq_engine_checker #(
     // edge banks, through the support pipeline
     input logic        edge_rsp_valid,
     input logic [ 5:0] edge_rsp_exists,
-    input logic [ 5:0] edge_rsp_bypass,
     input logic [47:0] edge_rsp_tags,
+    input logic [ 5:0] edge_read,
     input logic [ 5:0] edge_write,
     input logic [77:0] edge_addr
 );
@@ -128,6 +136,30 @@ module cq_engine_checker #(
 
   a_clear_alone :
   assert property (@(posedge clk) disable iff (!rst_n) edge_clear |-> !edge_req);
+
+  // ==========================================================================
+  // One access per cycle on every one-port table
+  // ==========================================================================
+  // A grow request writes the banks back in the next cycle, so no request of
+  // either kind may follow it there.
+
+  a_grow_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      edge_req && edge_grow |=> !(edge_req && edge_grow));
+
+  a_grow_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) edge_req && edge_grow |=> !edge_req);
+
+  a_bank_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (edge_read & edge_write) == '0);
+
+  a_peel_link_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_peel |-> !(peel_link_rd_en && peel_link_wr_en));
+
+  a_odd_list_halves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ol_re && ol_we |-> ol_read_half != ol_write_half);
 
   // ==========================================================================
   // Cluster table
@@ -217,7 +249,7 @@ module cq_engine_checker #(
 
   always_comb begin
     for (int bank = 0; bank < 6; bank++) begin
-      bank_fresh[bank] = !edge_rsp_exists[bank] || edge_rsp_bypass[bank] ||
+      bank_fresh[bank] = !edge_rsp_exists[bank] ||
           (edge_rsp_tags[bank*8+:8] != cur_tag) ||
           bank_written[bank][edge_addr[bank*BANK_ADDR_W+:BANK_ADDR_W]];
     end
@@ -228,5 +260,27 @@ module cq_engine_checker #(
 
   a_tag_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) cur_tag != 8'd0);
+
+  // ==========================================================================
+  // Cycle budget
+  // ==========================================================================
+  // Cycles from the descriptor to the peel start, printed with
+  // +engine_budget for the budget of the specification.
+
+  logic [31:0] window_cycles;
+  logic [15:0] window_seq;
+  logic        in_peel_q;
+
+  always_ff @(posedge clk) begin
+    in_peel_q <= rst_n && in_peel;
+    if (desc_valid && desc_ready) begin
+      window_cycles <= '0;
+      window_seq    <= desc_seq;
+    end else begin
+      window_cycles <= window_cycles + 32'd1;
+    end
+    if (rst_n && in_peel && !in_peel_q && $test$plusargs("engine_budget"))
+      $display("engine budget: seq %0d cycles %0d", window_seq, window_cycles);
+  end
 
 endmodule
