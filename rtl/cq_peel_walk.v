@@ -3,37 +3,44 @@
 // ============================================================================
 
 module cq_peel_walk #(
-    parameter integer D           = 17,
-    parameter integer CHECK_TYPE  = 0,
+    parameter integer D = 17,
+    parameter integer CHECK_TYPE = 0,
     parameter integer MAX_DEFECTS = 1024,
-    parameter integer RING_SLOTS  = 8
+    parameter integer RING_SLOTS = 8,
+    // port widths, the same as those of cq_defs.vh
+    localparam integer TAG_W = 8,
+    localparam integer ENTRY_W = TAG_W + 5,
+    localparam integer ROUND_BITS = $clog2(3 * D + 1),
+    localparam integer NODE_BITS = ROUND_BITS + $clog2((D * D - 1) / 2),
+    localparam integer ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2)),
+    localparam integer STABS = (D * D - 1) / 2
 ) (
-    clk,
-    rst_n,
-    start,
-    tag,
-    visit_count,
-    rounds,
-    core_first,
-    core_last,
-    done,
-    frame,
-    flip,
-    art_below,
-    art_above,
-    internal_error,
-    link_rd_en,
-    link_rd_addr,
-    link_rd_data,
-    state_rd_en,
-    state_rd_addr,
-    state_rd_data,
-    toggle_rd_en,
-    toggle_rd_addr,
-    toggle_rd_data,
-    toggle_wr_en,
-    toggle_wr_addr,
-    toggle_wr_data
+    input                   clk,
+    input                   rst_n,
+    input                   start,
+    input  [     TAG_W-1:0] tag,
+    input  [   ADDR_BITS:0] visit_count,
+    input  [ROUND_BITS-1:0] rounds,
+    input  [ROUND_BITS-1:0] core_first,
+    input  [ROUND_BITS-1:0] core_last,
+    output                  done,
+    output [       D*D-1:0] frame,
+    output                  flip,
+    output [     STABS-1:0] art_below,
+    output [     STABS-1:0] art_above,
+    output                  internal_error,
+    output                  link_rd_en,
+    output [ ADDR_BITS-1:0] link_rd_addr,
+    input  [ NODE_BITS-1:0] link_rd_data,
+    output                  state_rd_en,
+    output [ ADDR_BITS-1:0] state_rd_addr,
+    input  [   ENTRY_W-1:0] state_rd_data,
+    output                  toggle_rd_en,
+    output [ ADDR_BITS-1:0] toggle_rd_addr,
+    input                   toggle_rd_data,
+    output                  toggle_wr_en,
+    output [ ADDR_BITS-1:0] toggle_wr_addr,
+    output                  toggle_wr_data
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -41,45 +48,16 @@ module cq_peel_walk #(
   `include "cq_geometry.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer TAG_W = 8;
-  localparam integer STATE_W = TAG_W + 2 + DIR_W;
-  localparam integer COUNT_W = NODE_ADDR_W + 1;
-
-  input clk;
-  input rst_n;
-  input start;
-  input [TAG_W-1:0] tag;
-  input [COUNT_W-1:0] visit_count;
-  input [WROUND_W-1:0] rounds;
-  input [WROUND_W-1:0] core_first;
-  input [WROUND_W-1:0] core_last;
-  output done;
-
-  output [NUM_QUBITS-1:0] frame;
-  output flip;
-  output [NUM_STABS-1:0] art_below;
-  output [NUM_STABS-1:0] art_above;
-  output internal_error;
-
-  output link_rd_en;
-  output [NODE_ADDR_W-1:0] link_rd_addr;
-  input [NODE_W-1:0] link_rd_data;
-
-  output state_rd_en;
-  output [NODE_ADDR_W-1:0] state_rd_addr;
-  input [STATE_W-1:0] state_rd_data;
-  output toggle_rd_en;
-  output [NODE_ADDR_W-1:0] toggle_rd_addr;
-  input toggle_rd_data;
-  output toggle_wr_en;
-  output [NODE_ADDR_W-1:0] toggle_wr_addr;
-  output toggle_wr_data;
-
   // ==========================================================================
   // Fields
   // ==========================================================================
 
+  localparam integer COUNT_W = NODE_ADDR_W + 1;
   localparam integer STATE_MARK = DIR_W;
+  localparam integer ORDER_DEPTH = 4;
+  localparam integer ORDER_PTR_W = 2;
+
+  localparam [ORDER_PTR_W:0] ORDER_FULL = ORDER_DEPTH[ORDER_PTR_W:0];
   localparam [NODE_ADDR_W-1:0] STABS_STEP = NUM_STABS[NODE_ADDR_W-1:0];
 
   function [NODE_ADDR_W-1:0] round_base;
@@ -117,260 +95,305 @@ module cq_peel_walk #(
   endgenerate
 
   // ==========================================================================
-  // Stage 0: read the visit order backwards
+  // Registers
   // ==========================================================================
 
-  reg                    active;
-  reg  [    COUNT_W-1:0] remaining;
-  reg                    order_valid;
-  reg                    node_valid;
-  reg  [   WROUND_W-1:0] node_round;
-  reg  [     STAB_W-1:0] node_stab;
-  reg  [NODE_ADDR_W-1:0] node_base;
-  reg  [NODE_ADDR_W-1:0] node_addr;
-  reg                    peel_valid;
-  reg  [   WROUND_W-1:0] peel_round;
-  reg  [     STAB_W-1:0] peel_stab;
-  reg  [NODE_ADDR_W-1:0] peel_base;
-  reg  [NODE_ADDR_W-1:0] peel_addr;
+  reg active_reg;
+  reg [COUNT_W-1:0] remaining_reg;
+  reg order_valid_reg;
 
-  wire [    COUNT_W-1:0] order_index = remaining - 1'b1;
-  wire                   order_issue = active && (remaining != {COUNT_W{1'b0}});
+  reg [WROUND_W-1:0] order_round_reg[0:ORDER_DEPTH-1];
+  reg [STAB_W-1:0] order_stab_reg[0:ORDER_DEPTH-1];
+  reg [NODE_ADDR_W-1:0] order_base_reg[0:ORDER_DEPTH-1];
+  reg [NODE_ADDR_W-1:0] order_addr_reg[0:ORDER_DEPTH-1];
+  reg [ORDER_PTR_W-1:0] order_rd_ptr_reg;
+  reg [ORDER_PTR_W-1:0] order_wr_ptr_reg;
+  reg [ORDER_PTR_W:0] order_count_reg;
+
+  reg peel_valid_reg;
+  reg [WROUND_W-1:0] peel_round_reg;
+  reg [STAB_W-1:0] peel_stab_reg;
+  reg [NODE_ADDR_W-1:0] peel_base_reg;
+  reg [NODE_ADDR_W-1:0] peel_addr_reg;
+
+  reg acc_valid_reg;
+  reg [NODE_ADDR_W-1:0] acc_addr_reg;
+  reg acc_parity_reg;
+  reg flushed_valid_reg;
+  reg [NODE_ADDR_W-1:0] flushed_addr_reg;
+
+  reg emit_valid_reg;
+  reg [WROUND_W-1:0] emit_round_reg;
+  reg [STAB_W-1:0] emit_stab_reg;
+  reg [DIR_W-1:0] emit_dir_reg;
+
+  reg frame_valid_reg;
+  reg [QUBIT_W-1:0] frame_qubit_reg;
+  reg below_valid_reg;
+  reg above_valid_reg;
+  reg [STAB_W-1:0] art_stab_reg;
+
+  reg [NUM_QUBITS-1:0] frame_reg;
+  reg flip_reg;
+  reg [NUM_STABS-1:0] art_below_reg;
+  reg [NUM_STABS-1:0] art_above_reg;
+  reg internal_reg;
+  reg done_reg;
+
+  // ==========================================================================
+  // Visit order, read backwards into a small queue
+  // ==========================================================================
+  // Reads are issued against queue credit, so a stalled state read never
+  // loses link data.
+
+  wire [COUNT_W-1:0] order_index = remaining_reg - 1'b1;
+  wire [ORDER_PTR_W:0] order_reserved = order_count_reg + {{ORDER_PTR_W{1'b0}}, order_valid_reg};
+  wire                   order_issue = active_reg && (remaining_reg != {COUNT_W{1'b0}}) &&
+                                       (order_reserved < ORDER_FULL);
 
   assign link_rd_en   = order_issue;
   assign link_rd_addr = order_index[NODE_ADDR_W-1:0];
 
-  // ==========================================================================
-  // Stage 1: node address; stage 2: state and toggle reads
-  // ==========================================================================
-
-  wire [   WROUND_W-1:0] order_round = link_rd_data[NODE_W-1:STAB_W];
-  wire [     STAB_W-1:0] order_stab = link_rd_data[STAB_W-1:0];
-  wire [NODE_ADDR_W-1:0] order_base = round_base(order_round);
-
-  assign state_rd_en    = node_valid;
-  assign state_rd_addr  = node_addr;
-  assign toggle_rd_en   = node_valid;
-  assign toggle_rd_addr = node_addr;
+  wire [WROUND_W-1:0] link_round = link_rd_data[NODE_W-1:STAB_W];
+  wire [STAB_W-1:0] link_stab = link_rd_data[STAB_W-1:0];
+  wire [NODE_ADDR_W-1:0] link_base = round_base(link_round);
 
   // ==========================================================================
-  // Stage 3: peel
+  // State and toggle reads
+  // ==========================================================================
+  // A toggle write owns the toggle port in its cycle, so both reads of the
+  // next node wait for one cycle.
+
+  wire read_go = (order_count_reg != 0) && !flushed_valid_reg;
+
+  assign state_rd_en    = read_go;
+  assign state_rd_addr  = order_addr_reg[order_rd_ptr_reg];
+  assign toggle_rd_en   = read_go;
+  assign toggle_rd_addr = order_addr_reg[order_rd_ptr_reg];
+
+  // ==========================================================================
+  // Peel
   // ==========================================================================
   // Toggles of a parent are gathered in an accumulator. The children of one
   // node are contiguous in the visit order, so a parent leaves the
   // accumulator once and its toggle entry is written without a read. The
-  // accumulator and the write of the previous cycle are forwarded to the
-  // node being peeled.
+  // accumulator and the write in flight are forwarded to the node being
+  // peeled, because its toggle read did not see them.
 
-  reg                    acc_valid;
-  reg  [NODE_ADDR_W-1:0] acc_addr;
-  reg                    acc_parity;
-  reg                    flushed_valid;
-  reg  [NODE_ADDR_W-1:0] flushed_addr;
+  wire [TAG_W-1:0] peel_tag = state_rd_data[ENTRY_W-1:ENTRY_W-TAG_W];
+  wire peel_defect = (peel_tag == tag) && state_rd_data[STATE_MARK];
+  wire [DIR_W-1:0] peel_dir = state_rd_data[DIR_W-1:0];
+  wire acc_hit = peel_valid_reg && acc_valid_reg && (acc_addr_reg == peel_addr_reg);
+  wire flushed_hit = flushed_valid_reg && (flushed_addr_reg == peel_addr_reg);
+  wire peel_toggled = acc_hit ? acc_parity_reg : (flushed_hit | toggle_rd_data);
+  wire peel_marked = peel_valid_reg && (peel_defect ^ peel_toggled);
+  wire peel_root = (peel_dir == DIR_NONE);
+  wire peel_emit = peel_marked && !peel_root;
+  wire [7:0] peel_kind = rom_kind[peel_stab_reg];
+  wire [4*STAB_W-1:0] peel_neighbour = rom_neighbour[peel_stab_reg];
 
-  wire [      TAG_W-1:0] peel_tag = state_rd_data[STATE_W-1:STATE_W-TAG_W];
-  wire                   peel_defect = (peel_tag == tag) && state_rd_data[STATE_MARK];
-  wire [      DIR_W-1:0] peel_dir = state_rd_data[DIR_W-1:0];
-  wire                   acc_hit = peel_valid && acc_valid && (acc_addr == peel_addr);
-  wire                   flushed_hit = flushed_valid && (flushed_addr == peel_addr);
-  wire                   peel_toggled = acc_hit ? acc_parity : (flushed_hit | toggle_rd_data);
-  wire                   peel_marked = peel_valid && (peel_defect ^ peel_toggled);
-  wire                   peel_root = (peel_dir == DIR_NONE);
-  wire                   peel_emit = peel_marked && !peel_root;
-  wire [            7:0] peel_kind = rom_kind[peel_stab];
-  wire [   4*STAB_W-1:0] peel_neighbour = rom_neighbour[peel_stab];
-
-  reg                    parent_node;
-  reg  [NODE_ADDR_W-1:0] parent_addr;
+  reg parent_node;
+  reg [NODE_ADDR_W-1:0] parent_addr;
 
   always @(*) begin
     parent_node = 1'b0;
-    parent_addr = peel_addr;
+    parent_addr = peel_addr_reg;
     case (peel_dir)
       DIR_NW, DIR_NE, DIR_SW, DIR_SE: begin
         parent_node = (peel_kind[2*peel_dir[1:0]+:2] == EDGE_NODE);
-        parent_addr = peel_base +
+        parent_addr = peel_base_reg +
             {{(NODE_ADDR_W - STAB_W) {1'b0}}, peel_neighbour[STAB_W*peel_dir[1:0]+:STAB_W]};
       end
       DIR_PREV: begin
-        parent_node = (peel_round != {WROUND_W{1'b0}});
-        parent_addr = peel_addr - STABS_STEP;
+        parent_node = (peel_round_reg != {WROUND_W{1'b0}});
+        parent_addr = peel_addr_reg - STABS_STEP;
       end
       DIR_NEXT: begin
-        parent_node = ({1'b0, peel_round} + 1'b1 != {1'b0, rounds});
-        parent_addr = peel_addr + STABS_STEP;
+        parent_node = ({1'b0, peel_round_reg} + 1'b1 != {1'b0, rounds});
+        parent_addr = peel_addr_reg + STABS_STEP;
       end
       default: parent_node = 1'b0;
     endcase
   end
 
   wire peel_toggle = peel_emit && parent_node;
-  wire acc_keep = acc_valid && !acc_hit;
-  wire acc_same = acc_keep && (acc_addr == parent_addr);
-  wire flush = peel_toggle && !acc_same && acc_keep && acc_parity;
+  wire acc_keep = acc_valid_reg && !acc_hit;
+  wire acc_same = acc_keep && (acc_addr_reg == parent_addr);
+  wire flush = peel_toggle && !acc_same && acc_keep && acc_parity_reg;
 
-  assign toggle_wr_en   = flush;
-  assign toggle_wr_addr = acc_addr;
+  assign toggle_wr_en   = flushed_valid_reg;
+  assign toggle_wr_addr = flushed_addr_reg;
   assign toggle_wr_data = 1'b1;
 
   // ==========================================================================
-  // Stage 4: ownership filter; stage 5: frame and artificial vectors
+  // Ownership filter
   // ==========================================================================
 
-  reg emit_valid;
-  reg [WROUND_W-1:0] emit_round;
-  reg [STAB_W-1:0] emit_stab;
-  reg [DIR_W-1:0] emit_dir;
-
-  wire emit_spatial = !emit_dir[2];
-  wire [4*QUBIT_W-1:0] emit_qubits = rom_qubit[emit_stab];
-  wire [QUBIT_W-1:0] emit_qubit = emit_qubits[QUBIT_W*emit_dir[1:0]+:QUBIT_W];
-  wire [WROUND_W:0] emit_upper = {1'b0, emit_round} + (emit_dir == DIR_NEXT);
-  wire                  emit_time_boundary = (emit_upper == {(WROUND_W + 1) {1'b0}}) ||
-                                             (emit_upper == {1'b0, rounds});
+  wire emit_spatial = !emit_dir_reg[2];
+  wire [4*QUBIT_W-1:0] emit_qubits = rom_qubit[emit_stab_reg];
+  wire [QUBIT_W-1:0] emit_qubit = emit_qubits[QUBIT_W*emit_dir_reg[1:0]+:QUBIT_W];
+  wire [WROUND_W:0] emit_upper = {1'b0, emit_round_reg} + (emit_dir_reg == DIR_NEXT);
+  wire emit_time_boundary = (emit_upper == {(WROUND_W + 1) {1'b0}}) ||
+                            (emit_upper == {1'b0, rounds});
   wire [WROUND_W:0] core_first_wide = {1'b0, core_first};
   wire [WROUND_W:0] core_above = {1'b0, core_last} + 1'b1;
-  wire                  commit_spatial = emit_valid && emit_spatial &&
-                                         (emit_round >= core_first) && (emit_round <= core_last);
-  wire                  commit_temporal = emit_valid && !emit_spatial && !emit_time_boundary &&
-                                          (emit_upper >= core_first_wide) &&
-                                          (emit_upper <= core_above);
-  wire                  commit_below = commit_temporal && (emit_upper == core_first_wide) &&
-                                       (core_first != {WROUND_W{1'b0}});
+  wire commit_spatial = emit_valid_reg && emit_spatial && (emit_round_reg >= core_first) &&
+                        (emit_round_reg <= core_last);
+  wire commit_temporal = emit_valid_reg && !emit_spatial && !emit_time_boundary &&
+                         (emit_upper >= core_first_wide) && (emit_upper <= core_above);
+  wire commit_below = commit_temporal && (emit_upper == core_first_wide) &&
+                      (core_first != {WROUND_W{1'b0}});
   wire commit_above = commit_temporal && (emit_upper == core_above);
 
-  reg frame_valid;
-  reg [QUBIT_W-1:0] frame_qubit;
-  reg below_valid;
-  reg above_valid;
-  reg [STAB_W-1:0] art_stab;
-
-  reg [NUM_QUBITS-1:0] frame_q;
-  reg flip_q;
-  reg [NUM_STABS-1:0] art_below_q;
-  reg [NUM_STABS-1:0] art_above_q;
-  reg internal_q;
-  reg done_q;
-
-  wire                  drained = !order_valid && !node_valid && !peel_valid && !emit_valid &&
-                                  !frame_valid && !below_valid && !above_valid;
+  wire drained = !order_valid_reg && (order_count_reg == 0) && !peel_valid_reg &&
+                 !emit_valid_reg && !frame_valid_reg && !below_valid_reg && !above_valid_reg &&
+                 !flushed_valid_reg;
+  wire walk_end = active_reg && !start && (remaining_reg == {COUNT_W{1'b0}}) && drained;
 
   // ==========================================================================
-  // Registers
+  // Order and read registers
   // ==========================================================================
+
+  integer order_index_init;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      active        <= 1'b0;
-      remaining     <= {COUNT_W{1'b0}};
-      order_valid   <= 1'b0;
-      node_valid    <= 1'b0;
-      node_round    <= {WROUND_W{1'b0}};
-      node_stab     <= {STAB_W{1'b0}};
-      node_base     <= {NODE_ADDR_W{1'b0}};
-      node_addr     <= {NODE_ADDR_W{1'b0}};
-      peel_valid    <= 1'b0;
-      peel_round    <= {WROUND_W{1'b0}};
-      peel_stab     <= {STAB_W{1'b0}};
-      peel_base     <= {NODE_ADDR_W{1'b0}};
-      peel_addr     <= {NODE_ADDR_W{1'b0}};
-      acc_valid     <= 1'b0;
-      acc_addr      <= {NODE_ADDR_W{1'b0}};
-      acc_parity    <= 1'b0;
-      flushed_valid <= 1'b0;
-      flushed_addr  <= {NODE_ADDR_W{1'b0}};
-      emit_valid    <= 1'b0;
-      emit_round    <= {WROUND_W{1'b0}};
-      emit_stab     <= {STAB_W{1'b0}};
-      emit_dir      <= DIR_NONE;
-      frame_valid   <= 1'b0;
-      frame_qubit   <= {QUBIT_W{1'b0}};
-      below_valid   <= 1'b0;
-      above_valid   <= 1'b0;
-      art_stab      <= {STAB_W{1'b0}};
-      frame_q       <= {NUM_QUBITS{1'b0}};
-      flip_q        <= 1'b0;
-      art_below_q   <= {NUM_STABS{1'b0}};
-      art_above_q   <= {NUM_STABS{1'b0}};
-      internal_q    <= 1'b0;
-      done_q        <= 1'b0;
+      active_reg       <= 1'b0;
+      remaining_reg    <= {COUNT_W{1'b0}};
+      order_valid_reg  <= 1'b0;
+      order_rd_ptr_reg <= {ORDER_PTR_W{1'b0}};
+      order_wr_ptr_reg <= {ORDER_PTR_W{1'b0}};
+      order_count_reg  <= {(ORDER_PTR_W + 1) {1'b0}};
+      peel_valid_reg   <= 1'b0;
+      peel_round_reg   <= {WROUND_W{1'b0}};
+      peel_stab_reg    <= {STAB_W{1'b0}};
+      peel_base_reg    <= {NODE_ADDR_W{1'b0}};
+      peel_addr_reg    <= {NODE_ADDR_W{1'b0}};
+      for (
+          order_index_init = 0;
+          order_index_init < ORDER_DEPTH;
+          order_index_init = order_index_init + 1
+      ) begin
+        order_round_reg[order_index_init] <= {WROUND_W{1'b0}};
+        order_stab_reg[order_index_init]  <= {STAB_W{1'b0}};
+        order_base_reg[order_index_init]  <= {NODE_ADDR_W{1'b0}};
+        order_addr_reg[order_index_init]  <= {NODE_ADDR_W{1'b0}};
+      end
     end else begin
-      done_q <= 1'b0;
-
-      // order
       if (start) begin
-        active      <= 1'b1;
-        remaining   <= visit_count;
-        frame_q     <= {NUM_QUBITS{1'b0}};
-        flip_q      <= 1'b0;
-        art_below_q <= {NUM_STABS{1'b0}};
-        art_above_q <= {NUM_STABS{1'b0}};
-        internal_q  <= 1'b0;
-        acc_valid   <= 1'b0;
+        active_reg    <= 1'b1;
+        remaining_reg <= visit_count;
       end else if (order_issue) begin
-        remaining <= order_index;
+        remaining_reg <= order_index;
+      end else if (walk_end) begin
+        active_reg <= 1'b0;
       end
-      order_valid <= order_issue;
+      order_valid_reg <= order_issue;
 
-      // node address
-      node_valid  <= order_valid;
-      node_round  <= order_round;
-      node_stab   <= order_stab;
-      node_base   <= order_base;
-      node_addr   <= order_base + {{(NODE_ADDR_W - STAB_W) {1'b0}}, order_stab};
-
-      // state read
-      peel_valid  <= node_valid;
-      peel_round  <= node_round;
-      peel_stab   <= node_stab;
-      peel_base   <= node_base;
-      peel_addr   <= node_addr;
-
-      // peel
-      if (peel_marked && peel_root) internal_q <= 1'b1;
-      if (peel_toggle) begin
-        if (acc_same) begin
-          acc_parity <= !acc_parity;
-        end else begin
-          acc_valid  <= 1'b1;
-          acc_addr   <= parent_addr;
-          acc_parity <= 1'b1;
-        end
-      end else if (acc_hit) begin
-        acc_valid <= 1'b0;
+      if (order_valid_reg) begin
+        order_round_reg[order_wr_ptr_reg] <= link_round;
+        order_stab_reg[order_wr_ptr_reg] <= link_stab;
+        order_base_reg[order_wr_ptr_reg] <= link_base;
+        order_addr_reg[order_wr_ptr_reg]  <= link_base +
+                                             {{(NODE_ADDR_W - STAB_W) {1'b0}}, link_stab};
+        order_wr_ptr_reg <= order_wr_ptr_reg + 1'b1;
       end
-      flushed_valid <= flush;
-      flushed_addr  <= acc_addr;
-      emit_valid    <= peel_emit;
-      emit_round    <= peel_round;
-      emit_stab     <= peel_stab;
-      emit_dir      <= peel_dir;
+      if (read_go) order_rd_ptr_reg <= order_rd_ptr_reg + 1'b1;
+      order_count_reg <= order_count_reg + {{ORDER_PTR_W{1'b0}}, order_valid_reg} -
+                         {{ORDER_PTR_W{1'b0}}, read_go};
 
-      // filter
-      frame_valid   <= commit_spatial;
-      frame_qubit   <= emit_qubit;
-      below_valid   <= commit_below;
-      above_valid   <= commit_above;
-      art_stab      <= emit_stab;
-
-      // results
-      if (frame_valid) frame_q[frame_qubit] <= !frame_q[frame_qubit];
-      if (below_valid) art_below_q[art_stab] <= !art_below_q[art_stab];
-      if (above_valid) art_above_q[art_stab] <= !art_above_q[art_stab];
-
-      if (active && !start && !order_issue && drained) begin
-        active <= 1'b0;
-        flip_q <= ^(frame_q & observable);
-        done_q <= 1'b1;
+      peel_valid_reg <= read_go;
+      if (read_go) begin
+        peel_round_reg <= order_round_reg[order_rd_ptr_reg];
+        peel_stab_reg  <= order_stab_reg[order_rd_ptr_reg];
+        peel_base_reg  <= order_base_reg[order_rd_ptr_reg];
+        peel_addr_reg  <= order_addr_reg[order_rd_ptr_reg];
       end
     end
   end
 
-  assign done           = done_q;
-  assign frame          = frame_q;
-  assign flip           = flip_q;
-  assign art_below      = art_below_q;
-  assign art_above      = art_above_q;
-  assign internal_error = internal_q;
+  // ==========================================================================
+  // Peel and result registers
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_valid_reg     <= 1'b0;
+      acc_addr_reg      <= {NODE_ADDR_W{1'b0}};
+      acc_parity_reg    <= 1'b0;
+      flushed_valid_reg <= 1'b0;
+      flushed_addr_reg  <= {NODE_ADDR_W{1'b0}};
+      emit_valid_reg    <= 1'b0;
+      emit_round_reg    <= {WROUND_W{1'b0}};
+      emit_stab_reg     <= {STAB_W{1'b0}};
+      emit_dir_reg      <= DIR_NONE;
+      frame_valid_reg   <= 1'b0;
+      frame_qubit_reg   <= {QUBIT_W{1'b0}};
+      below_valid_reg   <= 1'b0;
+      above_valid_reg   <= 1'b0;
+      art_stab_reg      <= {STAB_W{1'b0}};
+      frame_reg         <= {NUM_QUBITS{1'b0}};
+      flip_reg          <= 1'b0;
+      art_below_reg     <= {NUM_STABS{1'b0}};
+      art_above_reg     <= {NUM_STABS{1'b0}};
+      internal_reg      <= 1'b0;
+      done_reg          <= 1'b0;
+    end else begin
+      done_reg <= 1'b0;
+
+      // peel
+      if (start) begin
+        acc_valid_reg <= 1'b0;
+      end else if (peel_toggle) begin
+        if (acc_same) begin
+          acc_parity_reg <= !acc_parity_reg;
+        end else begin
+          acc_valid_reg  <= 1'b1;
+          acc_addr_reg   <= parent_addr;
+          acc_parity_reg <= 1'b1;
+        end
+      end else if (acc_hit) begin
+        acc_valid_reg <= 1'b0;
+      end
+      flushed_valid_reg <= flush;
+      flushed_addr_reg  <= acc_addr_reg;
+      emit_valid_reg    <= peel_emit;
+      emit_round_reg    <= peel_round_reg;
+      emit_stab_reg     <= peel_stab_reg;
+      emit_dir_reg      <= peel_dir;
+
+      // filter
+      frame_valid_reg   <= commit_spatial;
+      frame_qubit_reg   <= emit_qubit;
+      below_valid_reg   <= commit_below;
+      above_valid_reg   <= commit_above;
+      art_stab_reg      <= emit_stab_reg;
+
+      // results
+      if (start) begin
+        frame_reg     <= {NUM_QUBITS{1'b0}};
+        flip_reg      <= 1'b0;
+        art_below_reg <= {NUM_STABS{1'b0}};
+        art_above_reg <= {NUM_STABS{1'b0}};
+        internal_reg  <= 1'b0;
+      end else begin
+        if (peel_marked && peel_root) internal_reg <= 1'b1;
+        if (frame_valid_reg) frame_reg[frame_qubit_reg] <= !frame_reg[frame_qubit_reg];
+        if (below_valid_reg) art_below_reg[art_stab_reg] <= !art_below_reg[art_stab_reg];
+        if (above_valid_reg) art_above_reg[art_stab_reg] <= !art_above_reg[art_stab_reg];
+        if (walk_end) begin
+          flip_reg <= ^(frame_reg & observable);
+          done_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign done           = done_reg;
+  assign frame          = frame_reg;
+  assign flip           = flip_reg;
+  assign art_below      = art_below_reg;
+  assign art_above      = art_above_reg;
+  assign internal_error = internal_reg;
 
 endmodule

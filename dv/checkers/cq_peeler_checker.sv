@@ -22,6 +22,19 @@ module cq_peeler_checker #(
     input logic                   link_wr_en,
     input logic                   link_rd_en,
 
+    input logic [$clog2(MAX_DEFECTS):0] num_defects,
+
+    // one-port tables
+    input logic                   state_rd_en,
+    input logic                   state_wr_en,
+    input logic                   toggle_rd_en,
+    input logic                   toggle_wr_en,
+
+    // defect tests of the forest
+    input logic                               test_valid,
+    input logic                               test_visited,
+    input logic [$clog2(3*D*((D*D-1)/2))-1:0] test_addr,
+
     // breadth-first search
     input logic                               bfs_clear,
     input logic [  $clog2(3*D*((D*D-1)/2)):0] bfs_tail,
@@ -52,6 +65,9 @@ module cq_peeler_checker #(
   localparam integer QUEUE_DEPTH = 8;
   localparam integer SCAN_DEPTH = 4;
   localparam integer RUN_LIMIT = 16 * NUM_NODES + 8 * MAX_DEFECTS + 1024;
+  localparam integer BUDGET_NODE = 8;
+  localparam integer BUDGET_DEFECT = 2;
+  localparam integer BUDGET_BASE = 100;
 
   // ==========================================================================
   // Start and done
@@ -95,6 +111,11 @@ module cq_peeler_checker #(
   a_run_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) running |-> run_cycles < RUN_LIMIT);
 
+  // cycle budget of the specification, with the visited nodes as cluster nodes
+  a_cycle_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done |-> run_cycles <= BUDGET_NODE * bfs_tail + BUDGET_DEFECT * num_defects + BUDGET_BASE);
+
   // results hold from done through the next start
   a_results_stable :
   assert property (@(posedge clk) disable iff (!rst_n) holding |-> $stable(
@@ -113,9 +134,15 @@ module cq_peeler_checker #(
   // Link table and queue
   // ==========================================================================
 
-  // A single-port link table must be usable
+  // The engine maps both link ports onto one one-port table.
   a_link_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(link_wr_en && link_rd_en));
+
+  a_state_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(state_rd_en && state_wr_en));
+
+  a_toggle_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(toggle_rd_en && toggle_wr_en));
 
   a_tail_bound :
   assert property (@(posedge clk) disable iff (!rst_n) bfs_tail <= COUNT_W'(NUM_NODES));
@@ -150,6 +177,10 @@ module cq_peeler_checker #(
   a_visited_forwarding :
   assert property (@(posedge clk) disable iff (!rst_n)
       bfs_check_valid |-> bfs_check_seen == shadow_visited[bfs_check_addr]);
+
+  a_test_forwarding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      test_valid |-> test_visited == shadow_visited[test_addr]);
 
   // ==========================================================================
   // Mark forwarding, against a shadow toggle map
