@@ -627,10 +627,21 @@ Fusion       see below                R, W   R, W    W    R      W         .
 Peel         until the peeler is done .      R       R, W .      .         R
 ============ ======================== ====== ======= ==== ====== ========= ==========
 
+The load writes the node entry, the cluster entry and the odd-list entry
+of each defect in the cycle of its beat. Past ``MAX_DEFECTS`` defects it
+accepts the remaining beats without a write and with the count held, and
+the window goes from the end beat straight to its result with the overflow
+reason, without growth or peel.
+
 The scan of a growth round reads the odd list of the round and walks the
 frontier of every odd root it finds. Its steps are given in the next table.
 A skipped list entry costs two cycles (Head and Check), and a walked
-cluster costs two cycles per frontier node and three more.
+cluster costs two cycles per frontier node and three more. A cluster entry
+holds two seen bits, one per round parity. End sets the bit of the current
+round and clears the other, and a union clears both. Check skips an entry
+whose root is not odd or whose bit of the current round is set, so a root
+named twice in one list is walked once and an odd root is walked in every
+round.
 
 ====== ============================ ==================================================
 Step   Cycles                       Accesses
@@ -668,8 +679,9 @@ Union  one per edge to a cluster    node write (path compression), cluster write
 Loser  one per union                cluster write of the loser
 ====== ============================ ==================================================
 
-When a round scans no odd root, the engine starts the peeler in the next
-cycle. From then on the peeler drives the cluster read port, the edge
+Every read is used, or captured in a register, in the cycle after it, so
+the schedule does not rely on a RAM holding its read data. When a round
+scans no odd root, the engine starts the peeler in the next cycle. From then on the peeler drives the cluster read port, the edge
 request and the link port, and the engine drives none of them. The peeler's
 ``link_rd_en`` and ``link_wr_en`` select the read or the write of the one
 link port, and the two are never high in the same cycle.
@@ -713,7 +725,10 @@ the peeler write tag 0 into every entry and stay busy until that pass ends.
 Before each load, while nothing else uses the tables, a scrubber rewrites
 with tag 0 every entry of a fixed slice of each tagged table whose tag is
 not the current one. There are at most 254 slices, so every entry is
-rewritten before the tag counter comes back to its tag.
+rewritten before the tag counter comes back to its tag. The tag counter and
+the slice pointer advance together, once for each window that runs a load,
+overflowed windows included. A window dispatched with reasons set takes no
+tag and runs no scrub.
 
 9 Cycle budget
 ==============
@@ -740,7 +755,26 @@ p = q, Ws,Wt Defects A/B  Growth rounds Frontier visits Newly full    Cluster no
              252/310 B    6.6/20 B      683/1788 B      486/1543 B    474/941 B
 ============ ============ ============= =============== ============= =============
 
-The engine scans one frontier node per cycle, spends two to six cycles per
-fused edge plus the parent walk, and peels in about 3.6 cycles per cluster
-node. The largest A_k plus B_(k-1) chain over a 40-segment run at 1% is
-11,425 cycles (``make perf-throughput``), against the 30,000-cycle budget.
+The engine's part of a window runs from the accepted descriptor to the
+peel start, with the steps of section 7.8. Load cycles that wait for
+``def_valid`` are not counted. In the model's counts of the window it takes
+at most the following number of cycles::
+
+   4 * defects + 6 * frontier visits + 12 * newly full + 6 * growth rounds + 100
+
+The constants are measured maxima rounded up with a margin. The
+tightest fit of the engine tests at ``D = 5`` and ``D = 17`` (2,748
+windows of the runs ``engine_d5z_all``, ``engine_d5z-m32_all`` and
+``engine_d17z_all`` of ``dv/Makefile``) is 3, 5, 10, 4 and 66, and no window
+uses more than 81% of the bound above. The bound engine checker asserts
+the bound at every peel start, in the RTL's own counts of loaded defects,
+grow requests, newly full directions and scan rounds that found an odd
+root. In 134 of the ``D = 17`` windows the RTL made up to 25 more grow
+requests than the model counts visits, with the same results, so the
+checked bound is slightly looser there. A defect costs one load cycle and,
+walked as a one-node cluster in the first round, five more.
+
+The peeler's rate is given in section 7.9. The throughput and chain figures
+are claimed at ``Ws = Wt = 2``. The largest A_k plus B_(k-1) chain over a
+40-segment run at 1% is 18,441 cycles (``make perf-throughput``), against
+the 30,000-cycle budget.

@@ -104,6 +104,7 @@ module cq_cluster_engine #(
   reg overflow_pulse_reg;
   reg internal_pulse_reg;
   reg peel_start_reg;
+  reg peel_owner_reg;
 
   // Names read by the formal harness
   /* verilator lint_off UNUSEDSIGNAL */
@@ -512,8 +513,10 @@ module cq_cluster_engine #(
   assign ol_waddr = in_fuse ? fuse_ol_waddr : scan_ol_waddr;
   assign ol_wdata = in_fuse ? fuse_ol_wdata : scan_ol_wdata;
 
-  assign edge_req = edge_grow || (in_peel && peel_edge_rd_en);
-  assign edge_node = in_peel ? peel_edge_rd_node : scan_edge_node;
+  // The request node feeds the bank address decode, so its select is a flop
+  // of its own rather than a decode of the phase.
+  assign edge_req = edge_grow || (peel_owner_reg && peel_edge_rd_en);
+  assign edge_node = peel_owner_reg ? peel_edge_rd_node : scan_edge_node;
 
   // --------------------------------------------------------------------------
   // Control
@@ -529,6 +532,7 @@ module cq_cluster_engine #(
       overflow_pulse_reg <= 1'b0;
       internal_pulse_reg <= 1'b0;
       peel_start_reg     <= 1'b0;
+      peel_owner_reg     <= 1'b0;
     end else begin
       overflow_pulse_reg <= 1'b0;
       internal_pulse_reg <= 1'b0;
@@ -587,6 +591,7 @@ module cq_cluster_engine #(
               state_reg <= ST_FUSE;
             end else begin
               peel_start_reg <= 1'b1;
+              peel_owner_reg <= 1'b1;
               state_reg      <= ST_PEEL;
             end
           end
@@ -602,6 +607,7 @@ module cq_cluster_engine #(
             internal_pulse_reg <= peel_internal_error;
             res_pending_reg    <= 1'b1;
             art_pending_reg    <= (win_type_reg == WIN_A);
+            peel_owner_reg     <= 1'b0;
             state_reg          <= ST_RESULT;
           end
         end

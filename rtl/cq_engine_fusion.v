@@ -92,6 +92,8 @@ module cq_engine_fusion #(
   reg [FU_W-1:0] state_reg;
   reg [FCOUNT_BITS-1:0] fu_idx_reg;
   reg pre_entry_reg;
+  reg fetch_pending_reg;
+  reg [FUSION_W-1:0] fetch_data_reg;
   reg [NODE_W-1:0] fu_node_reg;
   reg [NUM_DIRS-1:0] fu_mask_reg;
   reg [DEFECT_W-1:0] fu_hint_reg;
@@ -175,6 +177,22 @@ module cq_engine_fusion #(
       || (state_reg == FU_LOSER);
 
   // --------------------------------------------------------------------------
+  // Entry prefetch
+  // --------------------------------------------------------------------------
+  // The entry read ahead waits in a register, because the RAM output is
+  // only valid in the cycle after the read.
+  wire [FUSION_W-1:0] entry_data = fetch_pending_reg ? fl_rdata : fetch_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) fetch_pending_reg <= 1'b0;
+    else fetch_pending_reg <= fl_en;
+  end
+
+  always @(posedge clk) begin
+    if (fetch_pending_reg) fetch_data_reg <= fl_rdata;
+  end
+
+  // --------------------------------------------------------------------------
   // State machine
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -196,9 +214,9 @@ module cq_engine_fusion #(
 
         // the next entry is read while this one is taken
         FU_ENTRY: begin
-          fu_node_reg   <= fl_rdata[FUSION_W-1-:NODE_W];
-          fu_mask_reg   <= fl_rdata[DEFECT_W+:NUM_DIRS];
-          fu_hint_reg   <= fl_rdata[DEFECT_W-1:0];
+          fu_node_reg   <= entry_data[FUSION_W-1-:NODE_W];
+          fu_mask_reg   <= entry_data[DEFECT_W+:NUM_DIRS];
+          fu_hint_reg   <= entry_data[DEFECT_W-1:0];
           pre_entry_reg <= (fu_idx_reg != fusion_len);
           if (fu_idx_reg != fusion_len) fu_idx_reg <= fu_idx_reg + 1'b1;
           state_reg <= FU_DIR;

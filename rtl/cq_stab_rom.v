@@ -3,17 +3,20 @@
 // ============================================================================
 
 module cq_stab_rom #(
-    parameter integer D           = 17,
-    parameter integer CHECK_TYPE  = 0,
-    parameter integer MAX_DEFECTS = 1024,
-    parameter integer RING_SLOTS  = 8
+    parameter  integer D           = 17,
+    parameter  integer CHECK_TYPE  = 0,
+    parameter  integer MAX_DEFECTS = 1024,
+    parameter  integer RING_SLOTS  = 8,
+    localparam integer STAB_BITS   = $clog2((D * D - 1) / 2),
+    localparam integer OFFSET_BITS = $clog2(((D + 1) / 2) * ((D + 1) / 2)),
+    localparam integer PAIR_BITS   = 8
 ) (
-    stabilizer,
-    dir_kind,
-    dir_neighbour,
-    dir_bank,
-    bank_dir,
-    bank_offset
+    input  [    STAB_BITS-1:0] stabilizer,
+    output [    PAIR_BITS-1:0] dir_kind,
+    output [  4*STAB_BITS-1:0] dir_neighbour,
+    output [    PAIR_BITS-1:0] dir_bank,
+    output [    PAIR_BITS-1:0] bank_dir,
+    output [4*OFFSET_BITS-1:0] bank_offset
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -22,14 +25,7 @@ module cq_stab_rom #(
   `include "cq_geometry.vh"
 
   localparam integer HALF = (D + 1) / 2;
-  localparam integer OFFSET_W = $clog2(HALF * HALF);
-
-  input [STAB_W-1:0] stabilizer;
-  output [7:0] dir_kind;
-  output [4*STAB_W-1:0] dir_neighbour;
-  output [7:0] dir_bank;
-  output [7:0] bank_dir;
-  output [4*OFFSET_W-1:0] bank_offset;
+  localparam integer OFFSET_W = OFFSET_BITS;
 
   // --------------------------------------------------------------------------
   // Spatial bank layout

@@ -37,13 +37,17 @@ module cq_engine_checker #(
 
     // phases
     input logic in_scrub,
+    input logic scrub_last,
+    input logic overflow_event,
     input logic in_load,
+    input logic in_scan,
     input logic in_root_walk,
     input logic edge_req,
     input logic edge_grow,
     input logic edge_clear,
     input logic peel_busy,
     input logic in_peel,
+    input logic peel_owner,
     input logic peel_link_rd_en,
     input logic peel_link_wr_en,
     input logic ol_re,
@@ -75,6 +79,8 @@ module cq_engine_checker #(
 
     // edge banks, through the support pipeline
     input logic        edge_rsp_valid,
+    input logic        edge_rsp_grow,
+    input logic [ 5:0] edge_rsp_new,
     input logic [ 5:0] edge_rsp_exists,
     input logic [47:0] edge_rsp_tags,
     input logic [ 5:0] edge_read,
@@ -152,6 +158,9 @@ module cq_engine_checker #(
 
   a_bank_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) (edge_read & edge_write) == '0);
+
+  a_peel_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) peel_owner == in_peel);
 
   a_peel_link_one_access :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -258,29 +267,91 @@ module cq_engine_checker #(
   a_edge_tag_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) edge_rsp_valid |-> &bank_fresh);
 
+  // The tag moves on only into a scrub, and a scrub runs its whole slice, so
+  // the tag and the slice pointer advance together and a window dispatched
+  // with reasons takes no tag.
+  logic live_q;
+  logic [7:0] tag_q;
+
+  always_ff @(posedge clk) begin
+    live_q <= rst_n;
+    tag_q  <= cur_tag;
+  end
+
+  a_tag_with_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q && (cur_tag != tag_q) |-> in_scrub);
+
+  a_scrub_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) in_scrub && !scrub_last |=> in_scrub);
+
+  // An overflowed window goes from its end beat straight to its result
+  a_overflow_result :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_event |-> res_valid);
+
+  a_count_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) def_count <= MAX_DEFECTS);
+
   a_tag_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) cur_tag != 8'd0);
 
   // ==========================================================================
   // Cycle budget
   // ==========================================================================
-  // Cycles from the descriptor to the peel start, printed with
-  // +engine_budget for the budget of the specification.
+  // Cycles from the descriptor to the peel start, leaving out load cycles
+  // that wait for a defect beat, with the window's counts of scan rounds,
+  // frontier visits and newly full edges, printed with +engine_budget.
 
   logic [31:0] window_cycles;
+  logic [31:0] window_rounds;
+  logic [31:0] window_visits;
+  logic [31:0] window_full;
   logic [15:0] window_seq;
   logic        in_peel_q;
+  logic        in_scan_q;
+
+  // Bound of the specification, in the RTL's own counts. A growth round is
+  // a scan round that found an odd root, and a grow request is a frontier
+  // visit.
+  localparam logic [31:0] BUDGET_DEFECT = 32'd4;
+  localparam logic [31:0] BUDGET_VISIT = 32'd6;
+  localparam logic [31:0] BUDGET_FULL = 32'd12;
+  localparam logic [31:0] BUDGET_ROUND = 32'd6;
+  localparam logic [31:0] BUDGET_FIXED = 32'd100;
+
+  logic [31:0] window_budget;
+
+  assign window_budget = BUDGET_DEFECT * def_count + BUDGET_VISIT * window_visits +
+      BUDGET_FULL * window_full + BUDGET_ROUND * (window_rounds - 32'd1) + BUDGET_FIXED;
+
+  a_engine_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_peel && !in_peel_q |-> window_cycles <= window_budget);
 
   always_ff @(posedge clk) begin
     in_peel_q <= rst_n && in_peel;
+    in_scan_q <= rst_n && in_scan;
     if (desc_valid && desc_ready) begin
       window_cycles <= '0;
+      window_rounds <= '0;
+      window_visits <= '0;
+      window_full   <= '0;
       window_seq    <= desc_seq;
     end else begin
-      window_cycles <= window_cycles + 32'd1;
+      if (!(in_load && !def_valid)) window_cycles <= window_cycles + 32'd1;
+      if (in_scan && !in_scan_q) window_rounds <= window_rounds + 32'd1;
+      if (edge_req && edge_grow) window_visits <= window_visits + 32'd1;
+      if (edge_rsp_grow) window_full <= window_full + 32'($countones(edge_rsp_new));
     end
     if (rst_n && in_peel && !in_peel_q && $test$plusargs("engine_budget"))
-      $display("engine budget: seq %0d cycles %0d", window_seq, window_cycles);
+      $display(
+          "engine budget: seq %0d cycles %0d defects %0d rounds %0d visits %0d full %0d",
+          window_seq,
+          window_cycles,
+          def_count,
+          window_rounds,
+          window_visits,
+          window_full
+      );
   end
 
 endmodule
