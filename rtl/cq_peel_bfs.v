@@ -9,7 +9,7 @@ module cq_peel_bfs #(
     parameter integer RING_SLOTS = 8,
     // port widths, the same as those of cq_defs.vh
     localparam integer TAG_W = 8,
-    localparam integer ENTRY_W = TAG_W + 5,
+    localparam integer ENTRY_W = TAG_W + 4,
     localparam integer ROUND_BITS = $clog2(3 * D + 1),
     localparam integer NODE_BITS = ROUND_BITS + $clog2((D * D - 1) / 2),
     localparam integer ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2))
@@ -42,9 +42,7 @@ module cq_peel_bfs #(
     input  [   ENTRY_W-1:0] state_rd_data,
     output                  state_wr_en,
     output [ ADDR_BITS-1:0] state_wr_addr,
-    output [   ENTRY_W-1:0] state_wr_data,
-    output                  toggle_wr_en,
-    output [ ADDR_BITS-1:0] toggle_wr_addr
+    output [   ENTRY_W-1:0] state_wr_data
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -62,8 +60,7 @@ module cq_peel_bfs #(
   localparam integer SCAN_DEPTH = 4;
   localparam integer SCAN_PTR_W = 2;
 
-  localparam integer STATE_MARK = DIR_W;
-  localparam integer STATE_VISITED = DIR_W + 1;
+  localparam integer STATE_VISITED = DIR_W;
 
   localparam [QUEUE_PTR_W:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_PTR_W:0];
   localparam [SCAN_PTR_W:0] SCAN_FULL = SCAN_DEPTH[SCAN_PTR_W:0];
@@ -141,7 +138,6 @@ module cq_peel_bfs #(
   reg [NODE_ADDR_W-1:0] visit_addr_reg;
   reg [NODE_ADDR_W-1:0] visit_index_reg;
   reg [NODE_W-1:0] visit_node_reg;
-  reg visit_mark_reg;
   reg [DIR_W-1:0] visit_dir_reg;
 
   // ==========================================================================
@@ -285,9 +281,7 @@ module cq_peel_bfs #(
 
   assign state_wr_en = visit_valid_reg;
   assign state_wr_addr = visit_addr_reg;
-  assign state_wr_data = {tag, 1'b1, visit_mark_reg, visit_dir_reg};
-  assign toggle_wr_en = visit_valid_reg;
-  assign toggle_wr_addr = visit_addr_reg;
+  assign state_wr_data = {tag, 1'b1, visit_dir_reg};
   assign link_wr_en = visit_valid_reg;
   assign link_wr_addr = visit_index_reg;
   assign link_wr_data = visit_node_reg;
@@ -363,7 +357,6 @@ module cq_peel_bfs #(
       visit_addr_reg    <= {NODE_ADDR_W{1'b0}};
       visit_index_reg   <= {NODE_ADDR_W{1'b0}};
       visit_node_reg    <= {NODE_W{1'b0}};
-      visit_mark_reg    <= 1'b0;
       visit_dir_reg     <= DIR_NONE;
     end else begin
       if (queue_append) begin
@@ -393,7 +386,6 @@ module cq_peel_bfs #(
       visit_addr_reg  <= push_addr;
       visit_index_reg <= tail_reg[NODE_ADDR_W-1:0];
       visit_node_reg  <= push_node;
-      visit_mark_reg  <= check_current && state_rd_data[STATE_MARK];
       visit_dir_reg   <= push_dir;
     end
   end

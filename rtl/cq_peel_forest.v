@@ -9,7 +9,7 @@ module cq_peel_forest #(
     parameter integer RING_SLOTS = 8,
     // port widths, the same as those of cq_defs.vh
     localparam integer TAG_W = 8,
-    localparam integer ENTRY_W = TAG_W + 5,
+    localparam integer ENTRY_W = TAG_W + 4,
     localparam integer ROUND_BITS = $clog2(3 * D + 1),
     localparam integer NODE_BITS = ROUND_BITS + $clog2((D * D - 1) / 2),
     localparam integer ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2)),
@@ -22,6 +22,7 @@ module cq_peel_forest #(
     input  [ROUND_BITS-1:0] rounds,
     input  [  INDEX_BITS:0] num_defects,
     output                  done,
+    output                  defect_valid,
     output [   ADDR_BITS:0] visit_count,
     output                  cl_rd_en,
     output [INDEX_BITS-1:0] cl_rd_addr,
@@ -43,9 +44,7 @@ module cq_peel_forest #(
     input  [   ENTRY_W-1:0] state_rd_data,
     output                  state_wr_en,
     output [ ADDR_BITS-1:0] state_wr_addr,
-    output [   ENTRY_W-1:0] state_wr_data,
-    output                  toggle_wr_en,
-    output [ ADDR_BITS-1:0] toggle_wr_addr
+    output [   ENTRY_W-1:0] state_wr_data
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -61,7 +60,7 @@ module cq_peel_forest #(
   localparam [1:0] FS_PARENT = 2'd2;
   localparam [1:0] FS_ROOT = 2'd3;
 
-  localparam integer STATE_VISITED = DIR_W + 1;
+  localparam integer STATE_VISITED = DIR_W;
   localparam integer AHEAD_DEPTH = 4;
   localparam integer AHEAD_PTR_W = 2;
   localparam integer BEDGE_W = NODE_W + DIR_W;
@@ -379,7 +378,8 @@ module cq_peel_forest #(
     end
   end
 
-  assign done = done_reg;
+  assign done         = done_reg;
+  assign defect_valid = lookup_valid_reg;
 
   // ==========================================================================
   // Breadth-first search
@@ -391,37 +391,35 @@ module cq_peel_forest #(
       .MAX_DEFECTS(MAX_DEFECTS),
       .RING_SLOTS (RING_SLOTS)
   ) u_bfs (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (start),
-      .tag           (tag),
-      .rounds        (rounds),
-      .seed_valid    (seed_valid_reg),
-      .seed_ready    (bfs_seed_ready),
-      .seed_node     (seed_node_reg),
-      .seed_dir      (seed_dir_reg),
-      .direct_valid  (direct_seed),
-      .direct_node   (head_node),
-      .direct_addr   (test_addr_reg),
-      .busy          (bfs_busy),
-      .visit_count   (visit_count),
-      .edge_rd_en    (edge_rd_en),
-      .edge_rd_node  (edge_rd_node),
-      .edge_rd_full  (edge_rd_full),
-      .link_wr_en    (link_wr_en),
-      .link_wr_addr  (link_wr_addr),
-      .link_wr_data  (link_wr_data),
-      .link_rd_en    (link_rd_en),
-      .link_rd_addr  (link_rd_addr),
-      .link_rd_data  (link_rd_data),
-      .state_rd_en   (bfs_state_rd_en),
-      .state_rd_addr (bfs_state_rd_addr),
-      .state_rd_data (state_rd_data),
-      .state_wr_en   (state_wr_en),
-      .state_wr_addr (state_wr_addr),
-      .state_wr_data (state_wr_data),
-      .toggle_wr_en  (toggle_wr_en),
-      .toggle_wr_addr(toggle_wr_addr)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (start),
+      .tag          (tag),
+      .rounds       (rounds),
+      .seed_valid   (seed_valid_reg),
+      .seed_ready   (bfs_seed_ready),
+      .seed_node    (seed_node_reg),
+      .seed_dir     (seed_dir_reg),
+      .direct_valid (direct_seed),
+      .direct_node  (head_node),
+      .direct_addr  (test_addr_reg),
+      .busy         (bfs_busy),
+      .visit_count  (visit_count),
+      .edge_rd_en   (edge_rd_en),
+      .edge_rd_node (edge_rd_node),
+      .edge_rd_full (edge_rd_full),
+      .link_wr_en   (link_wr_en),
+      .link_wr_addr (link_wr_addr),
+      .link_wr_data (link_wr_data),
+      .link_rd_en   (link_rd_en),
+      .link_rd_addr (link_rd_addr),
+      .link_rd_data (link_rd_data),
+      .state_rd_en  (bfs_state_rd_en),
+      .state_rd_addr(bfs_state_rd_addr),
+      .state_rd_data(state_rd_data),
+      .state_wr_en  (state_wr_en),
+      .state_wr_addr(state_wr_addr),
+      .state_wr_data(state_wr_data)
   );
 
 endmodule

@@ -9,7 +9,6 @@ module cq_peel_walk #(
     parameter integer RING_SLOTS = 8,
     // port widths, the same as those of cq_defs.vh
     localparam integer TAG_W = 8,
-    localparam integer ENTRY_W = TAG_W + 5,
     localparam integer ROUND_BITS = $clog2(3 * D + 1),
     localparam integer NODE_BITS = ROUND_BITS + $clog2((D * D - 1) / 2),
     localparam integer ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2)),
@@ -34,13 +33,13 @@ module cq_peel_walk #(
     input  [ NODE_BITS-1:0] link_rd_data,
     output                  state_rd_en,
     output [ ADDR_BITS-1:0] state_rd_addr,
-    input  [   ENTRY_W-1:0] state_rd_data,
+    input  [           2:0] state_rd_dir,
     output                  toggle_rd_en,
     output [ ADDR_BITS-1:0] toggle_rd_addr,
-    input                   toggle_rd_data,
+    input  [       TAG_W:0] toggle_rd_data,
     output                  toggle_wr_en,
     output [ ADDR_BITS-1:0] toggle_wr_addr,
-    output                  toggle_wr_data
+    output [       TAG_W:0] toggle_wr_data
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -53,7 +52,9 @@ module cq_peel_walk #(
   // ==========================================================================
 
   localparam integer COUNT_W = NODE_ADDR_W + 1;
-  localparam integer STATE_MARK = DIR_W;
+  localparam [1:0] RMW_IDLE = 2'd0;
+  localparam [1:0] RMW_READ = 2'd1;
+  localparam [1:0] RMW_WRITE = 2'd2;
   localparam integer ORDER_DEPTH = 4;
   localparam integer ORDER_PTR_W = 2;
 
@@ -119,8 +120,10 @@ module cq_peel_walk #(
   reg acc_valid_reg;
   reg [NODE_ADDR_W-1:0] acc_addr_reg;
   reg acc_parity_reg;
-  reg flushed_valid_reg;
-  reg [NODE_ADDR_W-1:0] flushed_addr_reg;
+  reg [1:0] rmw_phase_reg;
+  reg [NODE_ADDR_W-1:0] rmw_addr_reg;
+  reg queued_valid_reg;
+  reg [NODE_ADDR_W-1:0] queued_addr_reg;
 
   reg emit_valid_reg;
   reg [WROUND_W-1:0] emit_round_reg;
@@ -161,32 +164,36 @@ module cq_peel_walk #(
   // ==========================================================================
   // State and toggle reads
   // ==========================================================================
-  // A toggle write owns the toggle port in its cycle, so both reads of the
-  // next node wait for one cycle.
+  // A toggle update owns the toggle port for its read and its write, so
+  // both reads of the next node wait for them.
 
-  wire read_go = (order_count_reg != 0) && !flushed_valid_reg;
+  wire rmw_idle = (rmw_phase_reg == RMW_IDLE) && !queued_valid_reg;
+  wire read_go = (order_count_reg != 0) && rmw_idle;
 
-  assign state_rd_en    = read_go;
-  assign state_rd_addr  = order_addr_reg[order_rd_ptr_reg];
-  assign toggle_rd_en   = read_go;
-  assign toggle_rd_addr = order_addr_reg[order_rd_ptr_reg];
+  assign state_rd_en = read_go;
+  assign state_rd_addr = order_addr_reg[order_rd_ptr_reg];
+  assign toggle_rd_en = read_go || (rmw_phase_reg == RMW_READ);
+  assign toggle_rd_addr = (rmw_phase_reg == RMW_READ) ? rmw_addr_reg :
+                          order_addr_reg[order_rd_ptr_reg];
 
   // ==========================================================================
   // Peel
   // ==========================================================================
-  // Toggles of a parent are gathered in an accumulator. The children of one
-  // node are contiguous in the visit order, so a parent leaves the
-  // accumulator once and its toggle entry is written without a read. The
-  // accumulator and the write in flight are forwarded to the node being
-  // peeled, because its toggle read did not see them.
+  // A toggle entry holds the defect mark of its node, written during the
+  // search, XOR the parities of its marked children. The children of a node
+  // are contiguous in the visit order, so their toggles are gathered in an
+  // accumulator and an odd parity leaves it as one read-modify-write of the
+  // parent's entry. The accumulator and the update whose read is in flight
+  // are forwarded to the node being peeled, because its own read did not
+  // see them.
 
-  wire [TAG_W-1:0] peel_tag = state_rd_data[ENTRY_W-1:ENTRY_W-TAG_W];
-  wire peel_defect = (peel_tag == tag) && state_rd_data[STATE_MARK];
-  wire [DIR_W-1:0] peel_dir = state_rd_data[DIR_W-1:0];
+  wire [TAG_W-1:0] toggle_tag = toggle_rd_data[TAG_W:1];
+  wire peel_stored = (toggle_tag == tag) && toggle_rd_data[0];
+  wire [DIR_W-1:0] peel_dir = state_rd_dir;
   wire acc_hit = peel_valid_reg && acc_valid_reg && (acc_addr_reg == peel_addr_reg);
-  wire flushed_hit = flushed_valid_reg && (flushed_addr_reg == peel_addr_reg);
-  wire peel_toggled = acc_hit ? acc_parity_reg : (flushed_hit | toggle_rd_data);
-  wire peel_marked = peel_valid_reg && (peel_defect ^ peel_toggled);
+  wire rmw_hit = (rmw_phase_reg == RMW_READ) && (rmw_addr_reg == peel_addr_reg);
+  wire peel_toggled = (acc_hit && acc_parity_reg) ^ rmw_hit;
+  wire peel_marked = peel_valid_reg && (peel_stored ^ peel_toggled);
   wire peel_root = (peel_dir == DIR_NONE);
   wire peel_emit = peel_marked && !peel_root;
   wire [7:0] peel_kind = rom_kind[peel_stab_reg];
@@ -221,9 +228,12 @@ module cq_peel_walk #(
   wire acc_same = acc_keep && (acc_addr_reg == parent_addr);
   wire flush = peel_toggle && !acc_same && acc_keep && acc_parity_reg;
 
-  assign toggle_wr_en   = flushed_valid_reg;
-  assign toggle_wr_addr = flushed_addr_reg;
-  assign toggle_wr_data = 1'b1;
+  // parent update, read in one cycle and written in the next
+  wire rmw_current = (toggle_tag == tag) && toggle_rd_data[0];
+
+  assign toggle_wr_en   = (rmw_phase_reg == RMW_WRITE);
+  assign toggle_wr_addr = rmw_addr_reg;
+  assign toggle_wr_data = {tag, !rmw_current};
 
   // ==========================================================================
   // Ownership filter
@@ -247,7 +257,7 @@ module cq_peel_walk #(
 
   wire drained = !order_valid_reg && (order_count_reg == 0) && !peel_valid_reg &&
                  !emit_valid_reg && !frame_valid_reg && !below_valid_reg && !above_valid_reg &&
-                 !flushed_valid_reg;
+                 rmw_idle;
   wire walk_end = active_reg && !start && (remaining_reg == {COUNT_W{1'b0}}) && drained;
 
   // ==========================================================================
@@ -318,26 +328,28 @@ module cq_peel_walk #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acc_valid_reg     <= 1'b0;
-      acc_addr_reg      <= {NODE_ADDR_W{1'b0}};
-      acc_parity_reg    <= 1'b0;
-      flushed_valid_reg <= 1'b0;
-      flushed_addr_reg  <= {NODE_ADDR_W{1'b0}};
-      emit_valid_reg    <= 1'b0;
-      emit_round_reg    <= {WROUND_W{1'b0}};
-      emit_stab_reg     <= {STAB_W{1'b0}};
-      emit_dir_reg      <= DIR_NONE;
-      frame_valid_reg   <= 1'b0;
-      frame_qubit_reg   <= {QUBIT_W{1'b0}};
-      below_valid_reg   <= 1'b0;
-      above_valid_reg   <= 1'b0;
-      art_stab_reg      <= {STAB_W{1'b0}};
-      frame_reg         <= {NUM_QUBITS{1'b0}};
-      flip_reg          <= 1'b0;
-      art_below_reg     <= {NUM_STABS{1'b0}};
-      art_above_reg     <= {NUM_STABS{1'b0}};
-      internal_reg      <= 1'b0;
-      done_reg          <= 1'b0;
+      acc_valid_reg    <= 1'b0;
+      acc_addr_reg     <= {NODE_ADDR_W{1'b0}};
+      acc_parity_reg   <= 1'b0;
+      rmw_phase_reg    <= RMW_IDLE;
+      rmw_addr_reg     <= {NODE_ADDR_W{1'b0}};
+      queued_valid_reg <= 1'b0;
+      queued_addr_reg  <= {NODE_ADDR_W{1'b0}};
+      emit_valid_reg   <= 1'b0;
+      emit_round_reg   <= {WROUND_W{1'b0}};
+      emit_stab_reg    <= {STAB_W{1'b0}};
+      emit_dir_reg     <= DIR_NONE;
+      frame_valid_reg  <= 1'b0;
+      frame_qubit_reg  <= {QUBIT_W{1'b0}};
+      below_valid_reg  <= 1'b0;
+      above_valid_reg  <= 1'b0;
+      art_stab_reg     <= {STAB_W{1'b0}};
+      frame_reg        <= {NUM_QUBITS{1'b0}};
+      flip_reg         <= 1'b0;
+      art_below_reg    <= {NUM_STABS{1'b0}};
+      art_above_reg    <= {NUM_STABS{1'b0}};
+      internal_reg     <= 1'b0;
+      done_reg         <= 1'b0;
     end else begin
       done_reg <= 1'b0;
 
@@ -355,19 +367,39 @@ module cq_peel_walk #(
       end else if (acc_hit) begin
         acc_valid_reg <= 1'b0;
       end
-      flushed_valid_reg <= flush;
-      flushed_addr_reg  <= acc_addr_reg;
-      emit_valid_reg    <= peel_emit;
-      emit_round_reg    <= peel_round_reg;
-      emit_stab_reg     <= peel_stab_reg;
-      emit_dir_reg      <= peel_dir;
+      case (rmw_phase_reg)
+        RMW_READ: rmw_phase_reg <= RMW_WRITE;
+        RMW_WRITE: begin
+          if (queued_valid_reg) begin
+            rmw_phase_reg    <= RMW_READ;
+            rmw_addr_reg     <= queued_addr_reg;
+            queued_valid_reg <= 1'b0;
+          end else begin
+            rmw_phase_reg <= RMW_IDLE;
+          end
+        end
+        default: begin
+          if (flush) begin
+            rmw_phase_reg <= RMW_READ;
+            rmw_addr_reg  <= acc_addr_reg;
+          end
+        end
+      endcase
+      if (flush && (rmw_phase_reg != RMW_IDLE)) begin
+        queued_valid_reg <= 1'b1;
+        queued_addr_reg  <= acc_addr_reg;
+      end
+      emit_valid_reg  <= peel_emit;
+      emit_round_reg  <= peel_round_reg;
+      emit_stab_reg   <= peel_stab_reg;
+      emit_dir_reg    <= peel_dir;
 
       // filter
-      frame_valid_reg   <= commit_spatial;
-      frame_qubit_reg   <= emit_qubit;
-      below_valid_reg   <= commit_below;
-      above_valid_reg   <= commit_above;
-      art_stab_reg      <= emit_stab_reg;
+      frame_valid_reg <= commit_spatial;
+      frame_qubit_reg <= emit_qubit;
+      below_valid_reg <= commit_below;
+      above_valid_reg <= commit_above;
+      art_stab_reg    <= emit_stab_reg;
 
       // results
       if (start) begin

@@ -61,7 +61,8 @@ module cq_peeler #(
   // ==========================================================================
 
   localparam integer TAG_W = 8;
-  localparam integer STATE_W = TAG_W + 2 + DIR_W;
+  localparam integer STATE_W = TAG_W + 1 + DIR_W;
+  localparam integer TOGGLE_W = TAG_W + 1;
   localparam integer COUNT_W = NODE_ADDR_W + 1;
   localparam integer SLICE_SIZE = (NUM_NODES + 253) / 254;
   localparam integer SLICE_W = $clog2(SLICE_SIZE + 1);
@@ -72,7 +73,6 @@ module cq_peeler #(
   localparam [2:0] ST_INIT = 3'd0;
   localparam [2:0] ST_IDLE = 3'd1;
   localparam [2:0] ST_SCRUB = 3'd2;
-  localparam [2:0] ST_MARK = 3'd3;
   localparam [2:0] ST_FOREST = 3'd4;
   localparam [2:0] ST_WALK = 3'd5;
 
@@ -103,8 +103,6 @@ module cq_peeler #(
   reg [COUNT_W-1:0] init_addr_reg;
   reg [COUNT_W-1:0] scrub_base_reg;
   reg [SLICE_W-1:0] scrub_offset_reg;
-  reg [DCOUNT_W-1:0] mark_issue_reg;
-  reg mark_pending_reg;
   reg mark_wr_valid_reg;
   reg [NODE_ADDR_W-1:0] mark_wr_addr_reg;
   reg forest_start_reg;
@@ -117,11 +115,11 @@ module cq_peeler #(
   reg [DCOUNT_W-1:0] num_defects_reg;
 
   wire forest_done;
+  wire forest_defect_valid;
   wire walk_done;
   wire [COUNT_W-1:0] visit_count;
   wire [COUNT_W-1:0] scrub_addr = scrub_base_reg + {{(COUNT_W - SLICE_W) {1'b0}}, scrub_offset_reg};
   wire [COUNT_W-1:0] scrub_next = scrub_base_reg + SLICE_STEP;
-  wire mark_issue_now = (state_reg == ST_MARK) && (mark_issue_reg != num_defects_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -130,8 +128,6 @@ module cq_peeler #(
       init_addr_reg     <= {COUNT_W{1'b0}};
       scrub_base_reg    <= {COUNT_W{1'b0}};
       scrub_offset_reg  <= {SLICE_W{1'b0}};
-      mark_issue_reg    <= {DCOUNT_W{1'b0}};
-      mark_pending_reg  <= 1'b0;
       mark_wr_valid_reg <= 1'b0;
       mark_wr_addr_reg  <= {NODE_ADDR_W{1'b0}};
       forest_start_reg  <= 1'b0;
@@ -145,8 +141,7 @@ module cq_peeler #(
       forest_start_reg  <= 1'b0;
       walk_start_reg    <= 1'b0;
       done_reg          <= 1'b0;
-      mark_pending_reg  <= mark_issue_now;
-      mark_wr_valid_reg <= mark_pending_reg;
+      mark_wr_valid_reg <= forest_defect_valid;
       mark_wr_addr_reg  <= node_addr(cl_rd_node);
       case (state_reg)
 
@@ -173,19 +168,10 @@ module cq_peeler #(
         ST_SCRUB: begin
           scrub_offset_reg <= scrub_offset_reg + 1'b1;
           if (scrub_offset_reg == SLICE_LAST) begin
-            state_reg      <= ST_MARK;
-            mark_issue_reg <= {DCOUNT_W{1'b0}};
-            if (scrub_next >= NODES_END) scrub_base_reg <= {COUNT_W{1'b0}};
-            else scrub_base_reg <= scrub_next;
-          end
-        end
-
-        // every defect node starts marked
-        ST_MARK: begin
-          if (mark_issue_now) mark_issue_reg <= mark_issue_reg + 1'b1;
-          if (!mark_issue_now && !mark_pending_reg && !mark_wr_valid_reg) begin
             state_reg        <= ST_FOREST;
             forest_start_reg <= 1'b1;
+            if (scrub_next >= NODES_END) scrub_base_reg <= {COUNT_W{1'b0}};
+            else scrub_base_reg <= scrub_next;
           end
         end
 
@@ -214,10 +200,11 @@ module cq_peeler #(
   // ==========================================================================
   // Peel state and toggle tables
   // ==========================================================================
-  // State entry {tag, visited, mark, parent direction}. The toggle table
-  // holds the parity of marked children and is cleared when a node is
-  // visited, so it needs no tag. Both are one-port tables, and every unit
-  // below drives a read or a write of each, never both in one cycle.
+  // State entry {tag, visited, parent direction}. Toggle entry {tag, bit},
+  // where the bit is the defect mark of the node, written while the forest
+  // reads the defect ahead of its test, XOR the parities of its marked
+  // children, gathered by the walk. Both are one-port tables, and no unit
+  // drives a read and a write of one table in the same cycle.
 
   reg                    state_wr_en;
   reg  [NODE_ADDR_W-1:0] state_wr_addr;
@@ -228,24 +215,22 @@ module cq_peeler #(
 
   wire                   toggle_rd_en;
   wire [NODE_ADDR_W-1:0] toggle_rd_addr;
-  wire                   toggle_rd_data;
-  wire                   toggle_wr_en;
-  wire [NODE_ADDR_W-1:0] toggle_wr_addr;
-  wire                   toggle_wr_data;
+  wire [   TOGGLE_W-1:0] toggle_rd_data;
+  reg                    toggle_wr_en;
+  reg  [NODE_ADDR_W-1:0] toggle_wr_addr;
+  reg  [   TOGGLE_W-1:0] toggle_wr_data;
 
   wire                   forest_state_rd_en;
   wire [NODE_ADDR_W-1:0] forest_state_rd_addr;
   wire                   forest_state_wr_en;
   wire [NODE_ADDR_W-1:0] forest_state_wr_addr;
   wire [    STATE_W-1:0] forest_state_wr_data;
-  wire                   forest_toggle_wr_en;
-  wire [NODE_ADDR_W-1:0] forest_toggle_wr_addr;
 
   wire                   walk_state_rd_en;
   wire [NODE_ADDR_W-1:0] walk_state_rd_addr;
   wire                   walk_toggle_wr_en;
   wire [NODE_ADDR_W-1:0] walk_toggle_wr_addr;
-  wire                   walk_toggle_wr_data;
+  wire [   TOGGLE_W-1:0] walk_toggle_wr_data;
 
   wire                   forest_link_rd_en;
   wire [NODE_ADDR_W-1:0] forest_link_rd_addr;
@@ -267,21 +252,37 @@ module cq_peeler #(
         state_wr_addr = scrub_addr[NODE_ADDR_W-1:0];
         state_wr_data = {STATE_W{1'b0}};
       end
-      ST_MARK: begin
-        state_wr_en   = mark_wr_valid_reg;
-        state_wr_addr = mark_wr_addr_reg;
-        state_wr_data = {tag_reg, 1'b0, 1'b1, DIR_NONE};
-      end
       ST_FOREST: state_wr_en = forest_state_wr_en;
       default:   state_wr_en = 1'b0;
     endcase
   end
 
-  assign state_rd_en    = forest_state_rd_en | walk_state_rd_en;
-  assign state_rd_addr  = walk_state_rd_en ? walk_state_rd_addr : forest_state_rd_addr;
-  assign toggle_wr_en   = forest_toggle_wr_en | walk_toggle_wr_en;
-  assign toggle_wr_addr = walk_toggle_wr_en ? walk_toggle_wr_addr : forest_toggle_wr_addr;
-  assign toggle_wr_data = walk_toggle_wr_en & walk_toggle_wr_data;
+  assign state_rd_en   = forest_state_rd_en | walk_state_rd_en;
+  assign state_rd_addr = walk_state_rd_en ? walk_state_rd_addr : forest_state_rd_addr;
+  always @(*) begin
+    toggle_wr_en   = 1'b0;
+    toggle_wr_addr = walk_toggle_wr_addr;
+    toggle_wr_data = walk_toggle_wr_data;
+    case (state_reg)
+      ST_INIT: begin
+        toggle_wr_en   = 1'b1;
+        toggle_wr_addr = init_addr_reg[NODE_ADDR_W-1:0];
+        toggle_wr_data = {TOGGLE_W{1'b0}};
+      end
+      ST_SCRUB: begin
+        toggle_wr_en   = (scrub_addr < NODES_END);
+        toggle_wr_addr = scrub_addr[NODE_ADDR_W-1:0];
+        toggle_wr_data = {TOGGLE_W{1'b0}};
+      end
+      ST_FOREST: begin
+        toggle_wr_en   = mark_wr_valid_reg;
+        toggle_wr_addr = mark_wr_addr_reg;
+        toggle_wr_data = {tag_reg, 1'b1};
+      end
+      ST_WALK: toggle_wr_en = walk_toggle_wr_en;
+      default: toggle_wr_en = 1'b0;
+    endcase
+  end
 
   cq_ram_1rw #(
       .WIDTH(STATE_W),
@@ -296,7 +297,7 @@ module cq_peeler #(
   );
 
   cq_ram_1rw #(
-      .WIDTH(1),
+      .WIDTH(TOGGLE_W),
       .DEPTH(NUM_NODES)
   ) u_toggle_ram (
       .clk  (clk),
@@ -314,8 +315,8 @@ module cq_peeler #(
   wire                forest_cl_rd_en;
   wire [DEFECT_W-1:0] forest_cl_rd_addr;
 
-  assign cl_rd_en   = mark_issue_now | forest_cl_rd_en;
-  assign cl_rd_addr = mark_issue_now ? mark_issue_reg[DEFECT_W-1:0] : forest_cl_rd_addr;
+  assign cl_rd_en   = forest_cl_rd_en;
+  assign cl_rd_addr = forest_cl_rd_addr;
 
   // ==========================================================================
   // Spanning forest
@@ -334,6 +335,7 @@ module cq_peeler #(
       .rounds        (rounds_reg),
       .num_defects   (num_defects_reg),
       .done          (forest_done),
+      .defect_valid  (forest_defect_valid),
       .visit_count   (visit_count),
       .cl_rd_en      (forest_cl_rd_en),
       .cl_rd_addr    (forest_cl_rd_addr),
@@ -355,9 +357,7 @@ module cq_peeler #(
       .state_rd_data (state_rd_data),
       .state_wr_en   (forest_state_wr_en),
       .state_wr_addr (forest_state_wr_addr),
-      .state_wr_data (forest_state_wr_data),
-      .toggle_wr_en  (forest_toggle_wr_en),
-      .toggle_wr_addr(forest_toggle_wr_addr)
+      .state_wr_data (forest_state_wr_data)
   );
 
   // ==========================================================================
@@ -392,7 +392,7 @@ module cq_peeler #(
       .link_rd_data  (link_rd_data),
       .state_rd_en   (walk_state_rd_en),
       .state_rd_addr (walk_state_rd_addr),
-      .state_rd_data (state_rd_data),
+      .state_rd_dir  (state_rd_data[DIR_W-1:0]),
       .toggle_rd_en  (toggle_rd_en),
       .toggle_rd_addr(toggle_rd_addr),
       .toggle_rd_data(toggle_rd_data),

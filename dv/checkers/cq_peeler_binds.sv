@@ -38,10 +38,11 @@ bind cq_peeler cq_peeler_checker #(
     .bfs_check_seen   (u_forest.u_bfs.check_seen),
     .bfs_check_addr   (u_forest.u_bfs.push_addr),
     .bfs_push         (u_forest.u_bfs.push),
-    .walk_start       (u_walk.start),
     .walk_peel_valid  (u_walk.peel_valid_reg),
     .walk_peel_addr   (u_walk.peel_addr_reg),
-    .walk_peel_toggled(u_walk.peel_toggled),
+    .mark_wr_valid    (mark_wr_valid_reg),
+    .mark_wr_addr     (mark_wr_addr_reg),
+    .walk_peel_marked (u_walk.peel_stored ^ u_walk.peel_toggled),
     .walk_peel_toggle (u_walk.peel_toggle),
     .walk_parent_addr (u_walk.parent_addr)
 );

@@ -49,10 +49,11 @@ module cq_peeler_checker #(
     input logic                               bfs_push,
 
     // peel walk
-    input logic                               walk_start,
     input logic                               walk_peel_valid,
     input logic [$clog2(3*D*((D*D-1)/2))-1:0] walk_peel_addr,
-    input logic                               walk_peel_toggled,
+    input logic                               mark_wr_valid,
+    input logic [$clog2(3*D*((D*D-1)/2))-1:0] mark_wr_addr,
+    input logic                               walk_peel_marked,
     input logic                               walk_peel_toggle,
     input logic [$clog2(3*D*((D*D-1)/2))-1:0] walk_parent_addr
 );
@@ -65,7 +66,7 @@ module cq_peeler_checker #(
   localparam integer QUEUE_DEPTH = 8;
   localparam integer SCAN_DEPTH = 4;
   localparam integer RUN_LIMIT = 16 * NUM_NODES + 8 * MAX_DEFECTS + 1024;
-  localparam integer BUDGET_NODE = 8;
+  localparam integer BUDGET_NODE = 9;
   localparam integer BUDGET_DEFECT = 2;
   localparam integer BUDGET_BASE = 100;
 
@@ -183,19 +184,20 @@ module cq_peeler_checker #(
       test_valid |-> test_visited == shadow_visited[test_addr]);
 
   // ==========================================================================
-  // Mark forwarding, against a shadow toggle map
+  // Mark forwarding, against a shadow mark map
   // ==========================================================================
 
-  logic [NUM_NODES-1:0] shadow_toggled;
+  logic [NUM_NODES-1:0] shadow_marked;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || walk_start) shadow_toggled <= '0;
+    if (!rst_n || bfs_clear) shadow_marked <= '0;
+    else if (mark_wr_valid) shadow_marked[mark_wr_addr] <= 1'b1;
     else if (walk_peel_toggle)
-      shadow_toggled[walk_parent_addr] <= !shadow_toggled[walk_parent_addr];
+      shadow_marked[walk_parent_addr] <= !shadow_marked[walk_parent_addr];
   end
 
   a_mark_forwarding :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_peel_valid |-> walk_peel_toggled == shadow_toggled[walk_peel_addr]);
+      walk_peel_valid |-> walk_peel_marked == shadow_marked[walk_peel_addr]);
 
 endmodule
