@@ -715,6 +715,94 @@ The schedule handles the following hazards.
   not cleared, because a window reads no entry of them that it has not
   written.
 
+7.9 Peeler schedule
+-------------------
+
+The peeler keeps two one-port tables of ``NUM_NODES`` entries, addressed
+like the node table. The state table holds ``{tag, visited, parent
+direction}`` (12 bits). The toggle table holds ``{tag, bit}`` (9 bits),
+where the bit is the defect mark of the node XOR the parities of its marked
+children. At ``D = 17`` each table takes 4 fakeram7_2048x39, so the peeler
+holds 8. An entry whose tag is not the current one reads as not visited
+and not marked. The next table gives the accesses of each phase of a
+window.
+
+========== ============================ ================================ ============================
+Phase      State table                  Toggle table                     Engine ports
+========== ============================ ================================ ============================
+Scrub      one write (tag 0) per cycle  one write (tag 0) per cycle      none
+Search     test, seed and scan reads,   one mark write per defect        cluster, edge and link
+           visit writes
+Walk       one read per node            one read per node, one read and  link read per node
+                                        one write per odd parent
+========== ============================ ================================ ============================
+
+After reset both tables get tag 0 in every entry, one entry per cycle,
+while ``busy`` is high. The scrub rewrites the same slice of both tables.
+The mark of a defect is written two cycles after the forest reads the
+defect's cluster entry ahead of its visited test. Every defect is read
+once before the search ends, so every mark is in place before the walk.
+No read data is used later than the cycle after its read, so the schedule
+does not rely on the read-data hold of section 7.6.
+
+A node found unvisited passes through the stages in the next table, one
+cycle each. Every RAM address and every edge request node in them comes
+from a register.
+
+===== ======================================================================
+Cycle Step
+===== ======================================================================
+c     Visit check on the state read data and push decision
+c+1   Visit write of the state entry and of the link entry at the queue
+      tail. Edge request of the node if it was loaded from an idle queue
+c+2   Edge response. The directions still to try enter the scan queue
+c+3   State read of the neighbour in the first such direction
+c+4   Visit check of that neighbour
+===== ======================================================================
+
+A node that finds the queue busy waits in an eight-entry local queue, and
+beyond it in the link table, which is read back (refill) only in cycles
+without a visit write. The edge request register is loaded from the local
+queue or, when the queue is idle, from the node being pushed, so at most
+one request issues per cycle. The state table port goes to the visit write
+first, then to a seed read, then to a scan read. A visited test of the
+forest takes a cycle that none of these takes. The parent walk of the
+cluster table starts one cycle after the test that finds an unvisited
+defect that is not its own root. A root found by a test enters the visit
+check directly with that test's read data.
+
+The walk reads the visit order backwards from the link table into a
+four-entry queue, and issues a link read only against free queue space. A
+node leaves the queue with a state read and a toggle read in the same
+cycle, and it is peeled in the next cycle. The toggles of one parent are
+summed in an accumulator, because the children of a node are contiguous in
+the visit order (roots of other trees may sit between them, and a root
+toggles nothing). When a new parent takes the accumulator and the old
+parity is odd, the toggle entry of the old parent is read in the next cycle
+and written back with its bit inverted in the cycle after. The next node
+leaves the queue only when no such update is running, and a second update
+decided meanwhile waits in a one-entry queue.
+
+A read returns the entry as written before its cycle. The only write it
+can miss is the one decided from the read before it, so each consumer
+corrects for that write:
+
+* The visit check and the visited test treat a node as visited when the
+  visit write in their cycle has the same address.
+* The walk inverts the stored bit of a node when the accumulator holds the
+  node with odd parity, and again when the update reading in the peel cycle
+  has the same address.
+
+The peeler and the engine never meet on a table. The engine drives no
+access of its own on the cluster, edge and link tables while ``busy`` is
+high, and only the peeler uses its own two tables. ``link_rd_en`` and
+``link_wr_en`` are never high in the same cycle. The peeler has no stall
+input. Its internal waits (a visit write ahead of a read, a toggle update
+ahead of a node) delay the next access and lose no data, and the results
+are held from ``done`` to the next ``start``. A reset in mid-window returns
+every control register to idle, and the tag pass runs again before
+``busy`` falls, so no entry of the aborted window reads as current.
+
 8 Generation tags
 =================
 
@@ -774,7 +862,20 @@ requests than the model counts visits, with the same results, so the
 checked bound is slightly looser there. A defect costs one load cycle and,
 walked as a one-node cluster in the first round, five more.
 
-The peeler's rate is given in section 7.9. The throughput and chain figures
+The peeler's part runs from the peel start to ``done``, with the schedule
+of section 7.9, and takes at most the following number of cycles::
+
+   9 * cluster nodes + 2 * defects + 100
+
+The constants are measured maxima rounded up with a margin, and no window
+of the same 2,748 engine-test windows uses more than 80% of the bound. The
+bound peeler checker asserts it at every ``done``, with the nodes visited
+by the search as the cluster nodes, which is the model's count. The node
+term covers up to six scan reads and the visit write of a node in a dense
+cluster, and its state, toggle and update accesses in the walk. The defect
+term covers the visited tests and the root walks.
+
+The throughput and chain figures
 are claimed at ``Ws = Wt = 2``. The largest A_k plus B_(k-1) chain over a
 40-segment run at 1% is 18,441 cycles (``make perf-throughput``), against
 the 30,000-cycle budget.
