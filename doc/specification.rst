@@ -771,6 +771,12 @@ cluster table starts one cycle after the test that finds an unvisited
 defect that is not its own root. A root found by a test enters the visit
 check directly with that test's read data.
 
+Two paths run from read data to the next access of the same table. The
+parent walk uses the parent read from the cluster table as its next
+address, through one compare and a select. A visited test that finds an
+unvisited defect holds back the test that would follow it, through the tag
+compare, so that the new tree is known before the next defect is tested.
+
 The walk reads the visit order backwards from the link table into a
 four-entry queue, and issues a link read only against free queue space. A
 node leaves the queue with a state read and a toggle read in the same
@@ -877,5 +883,5 @@ term covers the visited tests and the root walks.
 
 The throughput and chain figures
 are claimed at ``Ws = Wt = 2``. The largest A_k plus B_(k-1) chain over a
-40-segment run at 1% is 18,441 cycles (``make perf-throughput``), against
+40-segment run at 1% is 17,658 cycles (``make perf-throughput``), against
 the 30,000-cycle budget.
