@@ -9,7 +9,9 @@ module cq_peel_bfs #(
     parameter integer RING_SLOTS = 8,
     // port widths, the same as those of cq_defs.vh
     localparam integer TAG_W = 8,
-    localparam integer ENTRY_W = TAG_W + 4,
+    localparam integer DIR_BITS = 3,
+    localparam integer DIRS = 6,
+    localparam integer ENTRY_W = TAG_W + 1 + DIR_BITS,
     localparam integer ROUND_BITS = $clog2(3 * D + 1),
     localparam integer NODE_BITS = ROUND_BITS + $clog2((D * D - 1) / 2),
     localparam integer ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2))
@@ -22,7 +24,7 @@ module cq_peel_bfs #(
     input                   seed_valid,
     output                  seed_ready,
     input  [ NODE_BITS-1:0] seed_node,
-    input  [           2:0] seed_dir,
+    input  [  DIR_BITS-1:0] seed_dir,
     input                   direct_valid,
     input  [ NODE_BITS-1:0] direct_node,
     input  [ ADDR_BITS-1:0] direct_addr,
@@ -30,7 +32,7 @@ module cq_peel_bfs #(
     output [   ADDR_BITS:0] visit_count,
     output                  edge_rd_en,
     output [ NODE_BITS-1:0] edge_rd_node,
-    input  [           5:0] edge_rd_full,
+    input  [      DIRS-1:0] edge_rd_full,
     output                  link_wr_en,
     output [ ADDR_BITS-1:0] link_wr_addr,
     output [ NODE_BITS-1:0] link_wr_data,

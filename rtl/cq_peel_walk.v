@@ -9,10 +9,12 @@ module cq_peel_walk #(
     parameter integer RING_SLOTS = 8,
     // port widths, the same as those of cq_defs.vh
     localparam integer TAG_W = 8,
+    localparam integer DIR_BITS = 3,
     localparam integer ROUND_BITS = $clog2(3 * D + 1),
     localparam integer NODE_BITS = ROUND_BITS + $clog2((D * D - 1) / 2),
     localparam integer ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2)),
-    localparam integer STABS = (D * D - 1) / 2
+    localparam integer STABS = (D * D - 1) / 2,
+    localparam integer QUBITS = D * D
 ) (
     input                   clk,
     input                   rst_n,
@@ -23,7 +25,7 @@ module cq_peel_walk #(
     input  [ROUND_BITS-1:0] core_first,
     input  [ROUND_BITS-1:0] core_last,
     output                  done,
-    output [       D*D-1:0] frame,
+    output [    QUBITS-1:0] frame,
     output                  flip,
     output [     STABS-1:0] art_below,
     output [     STABS-1:0] art_above,
@@ -33,7 +35,7 @@ module cq_peel_walk #(
     input  [ NODE_BITS-1:0] link_rd_data,
     output                  state_rd_en,
     output [ ADDR_BITS-1:0] state_rd_addr,
-    input  [           2:0] state_rd_dir,
+    input  [  DIR_BITS-1:0] state_rd_dir,
     output                  toggle_rd_en,
     output [ ADDR_BITS-1:0] toggle_rd_addr,
     input  [       TAG_W:0] toggle_rd_data,

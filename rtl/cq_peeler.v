@@ -8,48 +8,51 @@ module cq_peeler #(
     parameter integer MAX_DEFECTS = 1024,
     parameter integer RING_SLOTS = 8,
     // port widths, the same as those of cq_defs.vh
+    localparam integer DIR_BITS = 3,
+    localparam integer DIRS = 6,
     localparam integer ROUND_BITS = $clog2(3 * D + 1),
     localparam integer NODE_BITS = ROUND_BITS + $clog2((D * D - 1) / 2),
     localparam integer ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2)),
     localparam integer INDEX_BITS = $clog2(MAX_DEFECTS),
-    localparam integer STABS = (D * D - 1) / 2
+    localparam integer STABS = (D * D - 1) / 2,
+    localparam integer QUBITS = D * D
 ) (
-    input                   clk,
-    input                   rst_n,
-    input                   start,
-    input                   win_type,
-    input  [ROUND_BITS-1:0] rounds,
+    input                           clk,
+    input                           rst_n,
+    input                           start,
+    input                           win_type,
+    input  [        ROUND_BITS-1:0] rounds,
     // The time-boundary edges are recognized by their round, and the growth
     // already decided them, so the open ends are not used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input                   open_below,
-    input                   open_above,
+    input                           open_below,
+    input                           open_above,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  [ROUND_BITS-1:0] core_first,
-    input  [ROUND_BITS-1:0] core_last,
-    input  [  INDEX_BITS:0] num_defects,
-    output                  busy,
-    output                  done,
-    output [       D*D-1:0] frame,
-    output                  flip,
-    output [     STABS-1:0] art_below,
-    output [     STABS-1:0] art_above,
-    output                  internal_error,
-    output                  cl_rd_en,
-    output [INDEX_BITS-1:0] cl_rd_addr,
-    input  [ NODE_BITS-1:0] cl_rd_node,
-    input  [INDEX_BITS-1:0] cl_rd_parent,
-    input                   cl_rd_boundary,
-    input  [ NODE_BITS+2:0] cl_rd_bedge,
-    output                  edge_rd_en,
-    output [ NODE_BITS-1:0] edge_rd_node,
-    input  [           5:0] edge_rd_full,
-    output                  link_wr_en,
-    output [ ADDR_BITS-1:0] link_wr_addr,
-    output [ NODE_BITS-1:0] link_wr_data,
-    output                  link_rd_en,
-    output [ ADDR_BITS-1:0] link_rd_addr,
-    input  [ NODE_BITS-1:0] link_rd_data
+    input  [        ROUND_BITS-1:0] core_first,
+    input  [        ROUND_BITS-1:0] core_last,
+    input  [          INDEX_BITS:0] num_defects,
+    output                          busy,
+    output                          done,
+    output [            QUBITS-1:0] frame,
+    output                          flip,
+    output [             STABS-1:0] art_below,
+    output [             STABS-1:0] art_above,
+    output                          internal_error,
+    output                          cl_rd_en,
+    output [        INDEX_BITS-1:0] cl_rd_addr,
+    input  [         NODE_BITS-1:0] cl_rd_node,
+    input  [        INDEX_BITS-1:0] cl_rd_parent,
+    input                           cl_rd_boundary,
+    input  [NODE_BITS+DIR_BITS-1:0] cl_rd_bedge,
+    output                          edge_rd_en,
+    output [         NODE_BITS-1:0] edge_rd_node,
+    input  [              DIRS-1:0] edge_rd_full,
+    output                          link_wr_en,
+    output [         ADDR_BITS-1:0] link_wr_addr,
+    output [         NODE_BITS-1:0] link_wr_data,
+    output                          link_rd_en,
+    output [         ADDR_BITS-1:0] link_rd_addr,
+    input  [         NODE_BITS-1:0] link_rd_data
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -73,8 +76,8 @@ module cq_peeler #(
   localparam [2:0] ST_INIT = 3'd0;
   localparam [2:0] ST_IDLE = 3'd1;
   localparam [2:0] ST_SCRUB = 3'd2;
-  localparam [2:0] ST_FOREST = 3'd4;
-  localparam [2:0] ST_WALK = 3'd5;
+  localparam [2:0] ST_FOREST = 3'd3;
+  localparam [2:0] ST_WALK = 3'd4;
 
   localparam integer NODES_LAST_INT = NUM_NODES - 1;
   localparam integer SLICE_LAST_INT = SLICE_SIZE - 1;
