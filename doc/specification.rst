@@ -760,13 +760,25 @@ c+3   State read of the neighbour in the first such direction
 c+4   Visit check of that neighbour
 ===== ======================================================================
 
-A node that finds the queue busy waits in an eight-entry local queue, and
-beyond it in the link table, which is read back (refill) only in cycles
-without a visit write. The edge request register is loaded from the local
-queue or, when the queue is idle, from the node being pushed, so at most
-one request issues per cycle. The state table port goes to the visit write
+Nodes are expanded in the order they were visited. A pushed node enters an
+eight-entry local queue only when no node waits in the link table alone,
+and otherwise it waits there too. The local queue is refilled from the
+link table in visit order, in cycles without a visit write. The edge
+request register is loaded from the local queue or, when both queues are
+empty, from the node being pushed, so at most one request issues per
+cycle. The state table port goes to the visit write
 first, then to a seed read, then to a scan read. A visited test of the
-forest takes a cycle that none of these takes. The parent walk of the
+forest takes a cycle that none of these takes.
+
+The forest tests the defects in index order and skips a defect that is, or
+whose parent is, one of the last 16 defects known to belong to a started
+tree (its first defect and its root).
+The test of a defect waits until the search is empty (both queues, the
+scan queue and every stage above), unless the defect is its own cluster
+root and no tree of the running search has that root. Such a defect cannot
+be reached by the running search, so its tree joins it. Every tree of the
+running search (at most 16) keeps its root until the search is empty, so
+no cluster gets two trees. The parent walk of the
 cluster table starts one cycle after the test that finds an unvisited
 defect that is not its own root. A root found by a test enters the visit
 check directly with that test's read data.

@@ -47,6 +47,14 @@ module cq_peeler_checker #(
     input logic                               bfs_check_seen,
     input logic [$clog2(3*D*((D*D-1)/2))-1:0] bfs_check_addr,
     input logic                               bfs_push,
+    input logic [$clog2(3*D+1)+$clog2((D*D-1)/2)-1:0] bfs_push_node,
+    input logic                               bfs_expand,
+    input logic                               bfs_bypass,
+    input logic [$clog2(3*D+1)+$clog2((D*D-1)/2)-1:0] bfs_expand_node,
+
+    // trees
+    input logic                               tree_open,
+    input logic [$clog2(MAX_DEFECTS)-1:0]     tree_root,
 
     // peel walk
     input logic                               walk_peel_valid,
@@ -182,6 +190,38 @@ module cq_peeler_checker #(
   a_test_forwarding :
   assert property (@(posedge clk) disable iff (!rst_n)
       test_valid |-> test_visited == shadow_visited[test_addr]);
+
+  // ==========================================================================
+  // Search order and trees, against shadows of the visit order
+  // ==========================================================================
+
+  localparam integer NODE_W_CHECK = $clog2(3 * D + 1) + $clog2((D * D - 1) / 2);
+
+  logic [NODE_W_CHECK-1:0] shadow_order [NUM_NODES];
+  logic [COUNT_W-1:0]      expand_count;
+  logic [MAX_DEFECTS-1:0]  shadow_started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || bfs_clear) begin
+      expand_count   <= '0;
+      shadow_started <= '0;
+    end else begin
+      if (bfs_push) shadow_order[bfs_tail[NODE_ADDR_W-1:0]] <= bfs_push_node;
+      if (bfs_expand) expand_count <= expand_count + 1'b1;
+      if (tree_open) shadow_started[tree_root] <= 1'b1;
+    end
+  end
+
+  // nodes are expanded in the order they were visited
+  a_expand_in_visit_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bfs_expand |-> (bfs_bypass ? (expand_count == bfs_tail && bfs_expand_node == bfs_push_node) :
+                      (expand_count < bfs_tail &&
+                       bfs_expand_node == shadow_order[expand_count[NODE_ADDR_W-1:0]])));
+
+  // one tree per cluster
+  a_tree_root_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_open |-> !shadow_started[tree_root]);
 
   // ==========================================================================
   // Mark forwarding, against a shadow mark map
