@@ -643,6 +643,224 @@ No cycle runs from one RAM's read data through compare, select and address
 arithmetic into another RAM's address. Such a path is cut by a register,
 and the cycle it costs is part of the schedule.
 
+7.8 Engine schedule
+-------------------
+
+The engine runs one phase at a time, and each phase owns the tables it
+uses. After reset it runs the tag initialization, and for each decoded
+window it runs the scrub, the load, growth rounds of scan and fusion, and
+the peel handover. A window with reasons set only takes its end beat. Every
+table address is taken from a register, with one exception: during a root
+walk the parent pointer read from the cluster table is the next address of
+the same table, through one compare and a select and with no arithmetic.
+
+The phases use the tables as the next table shows (R read, W write).
+
+============ ======================== ====== ======= ==== ====== ========= ==========
+Phase        Cycles                   Node   Cluster Link Fusion Odd lists Edge banks
+============ ======================== ====== ======= ==== ====== ========= ==========
+Init         one per node             W      .       .    .      .         W (clear)
+Scrub        29 at ``D = 17``         W      .       .    .      .         W (clear)
+Load         one per defect beat      W      W       .    .      W         .
+Scan         see below                .      R, W    R, W W      R, W      R, W
+Fusion       see below                R, W   R, W    W    R      W         .
+Peel         until the peeler is done .      R       R, W .      .         R
+============ ======================== ====== ======= ==== ====== ========= ==========
+
+The load writes the node entry, the cluster entry and the odd-list entry
+of each defect in the cycle of its beat. Past ``MAX_DEFECTS`` defects it
+accepts the remaining beats without a write and with the count held, and
+the window goes from the end beat straight to its result with the overflow
+reason, without growth or peel.
+
+The scan of a growth round reads the odd list of the round and walks the
+frontier of every odd root it finds. Its steps are given in the next table.
+A skipped list entry costs two cycles (Head and Check), and a walked
+cluster costs two cycles per frontier node and three more. A cluster entry
+holds two seen bits, one per round parity. End sets the bit of the current
+round and clears the other, and a union clears both. Check skips an entry
+whose root is not odd or whose bit of the current round is set, so a root
+named twice in one list is walked once and an odd root is walked in every
+round.
+
+====== ============================ ==================================================
+Step   Cycles                       Accesses
+====== ============================ ==================================================
+Fetch  one per round and restart    odd list read of the entry
+Latch  one per round and restart    none, the entry goes to a register
+Head   one per entry                cluster read of the entry, odd list read of the next entry
+Check  one per entry                none, the header is tested for root, odd and seen
+Grow   one per frontier node        edge grow request (banks read), link read of the node
+Step   one per frontier node        banks written back, link write and fusion write of the node before
+End    one per walked cluster       cluster write of the header, link write and fusion write of the last node, odd list append
+====== ============================ ==================================================
+
+The link table is read only in Grow cycles and written only in Step and End
+cycles. The response of each node is therefore held for one step, and the
+node is appended to the kept list and to the fusion list in the next Step or
+End cycle. The edge banks are read in Grow and written back in the next
+cycle, so grow requests are two cycles apart.
+
+The fusion of a growth round reads the fusion list and handles each newly
+full direction of each entry in the steps of the next table.
+
+====== ============================ ==================================================
+Step   Cycles                       Accesses
+====== ============================ ==================================================
+Next   one per round                fusion list read of the first entry
+Entry  one per entry                fusion list read of the next entry
+Dir    one per edge                 cluster read at the entry's cluster index
+Root A one per parent step          cluster read of the parent, or the boundary write at the root, node read of the far end
+Meet   one per node edge            none, the node entry goes to registers
+Join   one per added node           node write, link write at the tail, cluster write
+Read B one per edge to a cluster    cluster read at the node's cluster index
+Root B one per parent step          cluster read of the parent
+Union  one per edge to a cluster    node write (path compression), cluster write of the winner, link write, odd list append
+Loser  one per union                cluster write of the loser
+====== ============================ ==================================================
+
+Every read is used, or captured in a register, in the cycle after it, so
+the schedule does not rely on a RAM holding its read data. When a round
+scans no odd root, the engine starts the peeler in the next cycle. From then on the peeler drives the cluster read port, the edge
+request and the link port, and the engine drives none of them. The peeler's
+``link_rd_en`` and ``link_wr_en`` select the read or the write of the one
+link port, and the two are never high in the same cycle.
+
+The schedule handles the following hazards.
+
+* Read of an entry whose write is in flight. The edge banks are written in
+  the cycle after a grow request, and the next request comes later, so it
+  reads the new support. The walk writes the link of a kept node only after
+  that node has been read, so no append changes a link still to be walked.
+  The header of a walked cluster is written in End before the next Head, so
+  a later entry naming the same root sees its seen bit and is skipped. A
+  root walk reads entries written in earlier cycles. The two odd lists are
+  read and written in different halves, and the fusion list is written only
+  by the scan and read only by the fusion.
+* Peeler and engine on a shared table. The phase register selects the
+  owner of every port, so the two never access a table in the same cycle.
+  The bound checker asserts that the peeler never reads and writes the link
+  table in one cycle and that no edge bank is read and written in one
+  cycle.
+* Stall in mid-window. With ``def_valid`` low the engine waits in the load
+  with no table access, because each defect is written in the cycle of its
+  beat. With ``res_ready`` or ``art_ready`` low it holds its results and
+  accesses no table. Scan, fusion and peel depend on no handshake and never
+  stall.
+* Reset in mid-window. Every phase register returns to the tag
+  initialization, and the response stage of the edge support is emptied.
+  The initialization rewrites tag 0 into every node and edge entry, and the
+  peeler clears its own state, so a write cut short by the reset leaves no
+  entry with a live tag. The cluster, link, fusion and odd list tables are
+  not cleared, because a window reads no entry of them that it has not
+  written.
+
+7.9 Peeler schedule
+-------------------
+
+The peeler keeps two one-port tables of ``NUM_NODES`` entries, addressed
+like the node table. The state table holds ``{tag, visited, parent
+direction}`` (12 bits). The toggle table holds ``{tag, bit}`` (9 bits),
+where the bit is the defect mark of the node XOR the parities of its marked
+children. At ``D = 17`` each table takes 4 fakeram7_2048x39, so the peeler
+holds 8. An entry whose tag is not the current one reads as not visited
+and not marked. The next table gives the accesses of each phase of a
+window.
+
+========== ============================ ================================ ============================
+Phase      State table                  Toggle table                     Engine ports
+========== ============================ ================================ ============================
+Scrub      one write (tag 0) per cycle  one write (tag 0) per cycle      none
+Search     test, seed and scan reads,   one mark write per defect        cluster, edge and link
+           visit writes
+Walk       one read per node            one read per node, one read and  link read per node
+                                        one write per odd parent
+========== ============================ ================================ ============================
+
+After reset both tables get tag 0 in every entry, one entry per cycle,
+while ``busy`` is high. The scrub rewrites the same slice of both tables.
+The mark of a defect is written two cycles after the forest reads the
+defect's cluster entry ahead of its visited test. Every defect is read
+once before the search ends, so every mark is in place before the walk.
+No read data is used later than the cycle after its read, so the schedule
+does not rely on the read-data hold of section 7.6.
+
+A node found unvisited passes through the stages in the next table, one
+cycle each. Every RAM address and every edge request node in them comes
+from a register.
+
+===== ======================================================================
+Cycle Step
+===== ======================================================================
+c     Visit check on the state read data and push decision
+c+1   Visit write of the state entry and of the link entry at the queue
+      tail. Edge request of the node if it was loaded from an idle queue
+c+2   Edge response. The directions still to try enter the scan queue
+c+3   State read of the neighbour in the first such direction
+c+4   Visit check of that neighbour
+===== ======================================================================
+
+Nodes are expanded in the order they were visited. A pushed node enters an
+eight-entry local queue only when no node waits in the link table alone,
+and otherwise it waits there too. The local queue is refilled from the
+link table in visit order, in cycles without a visit write. The edge
+request register is loaded from the local queue or, when both queues are
+empty, from the node being pushed, so at most one request issues per
+cycle. The state table port goes to the visit write
+first, then to a seed read, then to a scan read. A visited test of the
+forest takes a cycle that none of these takes.
+
+The forest tests the defects in index order and skips a defect that is, or
+whose parent is, one of the last 16 defects known to belong to a started
+tree (its first defect and its root).
+The test of a defect waits until the search is empty (both queues, the
+scan queue and every stage above), unless the defect is its own cluster
+root and no tree of the running search has that root. Such a defect cannot
+be reached by the running search, so its tree joins it. Every tree of the
+running search (at most 16) keeps its root until the search is empty, so
+no cluster gets two trees. The parent walk of the
+cluster table starts one cycle after the test that finds an unvisited
+defect that is not its own root. A root found by a test enters the visit
+check directly with that test's read data.
+
+Two paths run from read data to the next access of the same table. The
+parent walk uses the parent read from the cluster table as its next
+address, through one compare and a select. A visited test that finds an
+unvisited defect holds back the test that would follow it, through the tag
+compare, so that the new tree is known before the next defect is tested.
+
+The walk reads the visit order backwards from the link table into a
+four-entry queue, and issues a link read only against free queue space. A
+node leaves the queue with a state read and a toggle read in the same
+cycle, and it is peeled in the next cycle. The toggles of one parent are
+summed in an accumulator, because the children of a node are contiguous in
+the visit order (roots of other trees may sit between them, and a root
+toggles nothing). When a new parent takes the accumulator and the old
+parity is odd, the toggle entry of the old parent is read in the next cycle
+and written back with its bit inverted in the cycle after. The next node
+leaves the queue only when no such update is running, and a second update
+decided meanwhile waits in a one-entry queue.
+
+A read returns the entry as written before its cycle. The only write it
+can miss is the one decided from the read before it, so each consumer
+corrects for that write:
+
+* The visit check and the visited test treat a node as visited when the
+  visit write in their cycle has the same address.
+* The walk inverts the stored bit of a node when the accumulator holds the
+  node with odd parity, and again when the update reading in the peel cycle
+  has the same address.
+
+The peeler and the engine never meet on a table. The engine drives no
+access of its own on the cluster, edge and link tables while ``busy`` is
+high, and only the peeler uses its own two tables. ``link_rd_en`` and
+``link_wr_en`` are never high in the same cycle. The peeler has no stall
+input. Its internal waits (a visit write ahead of a read, a toggle update
+ahead of a node) delay the next access and lose no data, and the results
+are held from ``done`` to the next ``start``. A reset in mid-window returns
+every control register to idle, and the tag pass runs again before
+``busy`` falls, so no entry of the aborted window reads as current.
+
 8 Generation tags
 =================
 
@@ -653,7 +871,10 @@ the peeler write tag 0 into every entry and stay busy until that pass ends.
 Before each load, while nothing else uses the tables, a scrubber rewrites
 with tag 0 every entry of a fixed slice of each tagged table whose tag is
 not the current one. There are at most 254 slices, so every entry is
-rewritten before the tag counter comes back to its tag.
+rewritten before the tag counter comes back to its tag. The tag counter and
+the slice pointer advance together, once for each window that runs a load,
+overflowed windows included. A window dispatched with reasons set takes no
+tag and runs no scrub.
 
 9 Cycle budget
 ==============
@@ -680,7 +901,39 @@ p = q, Ws,Wt Defects A/B  Growth rounds Frontier visits Newly full    Cluster no
              252/310 B    6.6/20 B      683/1788 B      486/1543 B    474/941 B
 ============ ============ ============= =============== ============= =============
 
-The engine scans one frontier node per cycle, spends two to six cycles per
-fused edge plus the parent walk, and peels in about 3.6 cycles per cluster
-node. The largest A_k plus B_(k-1) chain over a 40-segment run at 1% is
-11,425 cycles (``make perf-throughput``), against the 30,000-cycle budget.
+The engine's part of a window runs from the accepted descriptor to the
+peel start, with the steps of section 7.8. Load cycles that wait for
+``def_valid`` are not counted. In the model's counts of the window it takes
+at most the following number of cycles::
+
+   4 * defects + 6 * frontier visits + 12 * newly full + 6 * growth rounds + 100
+
+The constants are measured maxima rounded up with a margin. The
+tightest fit of the engine tests at ``D = 5`` and ``D = 17`` (2,748
+windows of the runs ``engine_d5z_all``, ``engine_d5z-m32_all`` and
+``engine_d17z_all`` of ``dv/Makefile``) is 3, 5, 10, 4 and 66, and no window
+uses more than 81% of the bound above. The bound engine checker asserts
+the bound at every peel start, in the RTL's own counts of loaded defects,
+grow requests, newly full directions and scan rounds that found an odd
+root. In 134 of the ``D = 17`` windows the RTL made up to 25 more grow
+requests than the model counts visits, with the same results, so the
+checked bound is slightly looser there. A defect costs one load cycle and,
+walked as a one-node cluster in the first round, five more.
+
+The peeler's part runs from the peel start to ``done``, with the schedule
+of section 7.9, and takes at most the following number of cycles::
+
+   9 * cluster nodes + 2 * defects + 100
+
+The constants are measured maxima rounded up with a margin, and no window
+of the same 2,748 engine-test windows uses more than 80% of the bound. The
+bound peeler checker asserts it at every ``done``, with the nodes visited
+by the search as the cluster nodes, which is the model's count. The node
+term covers up to six scan reads and the visit write of a node in a dense
+cluster, and its state, toggle and update accesses in the walk. The defect
+term covers the visited tests and the root walks.
+
+The throughput and chain figures
+are claimed at ``Ws = Wt = 2``. The largest A_k plus B_(k-1) chain over a
+40-segment run at 1% is 17,658 cycles (``make perf-throughput``), against
+the 30,000-cycle budget.

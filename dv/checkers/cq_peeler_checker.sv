@@ -22,6 +22,19 @@ module cq_peeler_checker #(
     input logic                   link_wr_en,
     input logic                   link_rd_en,
 
+    input logic [$clog2(MAX_DEFECTS):0] num_defects,
+
+    // one-port tables
+    input logic                   state_rd_en,
+    input logic                   state_wr_en,
+    input logic                   toggle_rd_en,
+    input logic                   toggle_wr_en,
+
+    // defect tests of the forest
+    input logic                               test_valid,
+    input logic                               test_visited,
+    input logic [$clog2(3*D*((D*D-1)/2))-1:0] test_addr,
+
     // breadth-first search
     input logic                               bfs_clear,
     input logic [  $clog2(3*D*((D*D-1)/2)):0] bfs_tail,
@@ -34,12 +47,21 @@ module cq_peeler_checker #(
     input logic                               bfs_check_seen,
     input logic [$clog2(3*D*((D*D-1)/2))-1:0] bfs_check_addr,
     input logic                               bfs_push,
+    input logic [$clog2(3*D+1)+$clog2((D*D-1)/2)-1:0] bfs_push_node,
+    input logic                               bfs_expand,
+    input logic                               bfs_bypass,
+    input logic [$clog2(3*D+1)+$clog2((D*D-1)/2)-1:0] bfs_expand_node,
+
+    // trees
+    input logic                               tree_open,
+    input logic [$clog2(MAX_DEFECTS)-1:0]     tree_root,
 
     // peel walk
-    input logic                               walk_start,
     input logic                               walk_peel_valid,
     input logic [$clog2(3*D*((D*D-1)/2))-1:0] walk_peel_addr,
-    input logic                               walk_peel_toggled,
+    input logic                               mark_wr_valid,
+    input logic [$clog2(3*D*((D*D-1)/2))-1:0] mark_wr_addr,
+    input logic                               walk_peel_marked,
     input logic                               walk_peel_toggle,
     input logic [$clog2(3*D*((D*D-1)/2))-1:0] walk_parent_addr
 );
@@ -52,6 +74,9 @@ module cq_peeler_checker #(
   localparam integer QUEUE_DEPTH = 8;
   localparam integer SCAN_DEPTH = 4;
   localparam integer RUN_LIMIT = 16 * NUM_NODES + 8 * MAX_DEFECTS + 1024;
+  localparam integer BUDGET_NODE = 9;
+  localparam integer BUDGET_DEFECT = 2;
+  localparam integer BUDGET_BASE = 100;
 
   // ==========================================================================
   // Start and done
@@ -95,6 +120,11 @@ module cq_peeler_checker #(
   a_run_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) running |-> run_cycles < RUN_LIMIT);
 
+  // cycle budget of the specification, with the visited nodes as cluster nodes
+  a_cycle_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done |-> run_cycles <= BUDGET_NODE * bfs_tail + BUDGET_DEFECT * num_defects + BUDGET_BASE);
+
   // results hold from done through the next start
   a_results_stable :
   assert property (@(posedge clk) disable iff (!rst_n) holding |-> $stable(
@@ -113,9 +143,15 @@ module cq_peeler_checker #(
   // Link table and queue
   // ==========================================================================
 
-  // A single-port link table must be usable
+  // The engine maps both link ports onto one one-port table.
   a_link_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(link_wr_en && link_rd_en));
+
+  a_state_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(state_rd_en && state_wr_en));
+
+  a_toggle_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(toggle_rd_en && toggle_wr_en));
 
   a_tail_bound :
   assert property (@(posedge clk) disable iff (!rst_n) bfs_tail <= COUNT_W'(NUM_NODES));
@@ -151,20 +187,57 @@ module cq_peeler_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       bfs_check_valid |-> bfs_check_seen == shadow_visited[bfs_check_addr]);
 
+  a_test_forwarding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      test_valid |-> test_visited == shadow_visited[test_addr]);
+
   // ==========================================================================
-  // Mark forwarding, against a shadow toggle map
+  // Search order and trees, against shadows of the visit order
   // ==========================================================================
 
-  logic [NUM_NODES-1:0] shadow_toggled;
+  localparam integer NODE_W_CHECK = $clog2(3 * D + 1) + $clog2((D * D - 1) / 2);
+
+  logic [NODE_W_CHECK-1:0] shadow_order [NUM_NODES];
+  logic [COUNT_W-1:0]      expand_count;
+  logic [MAX_DEFECTS-1:0]  shadow_started;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || walk_start) shadow_toggled <= '0;
+    if (!rst_n || bfs_clear) begin
+      expand_count   <= '0;
+      shadow_started <= '0;
+    end else begin
+      if (bfs_push) shadow_order[bfs_tail[NODE_ADDR_W-1:0]] <= bfs_push_node;
+      if (bfs_expand) expand_count <= expand_count + 1'b1;
+      if (tree_open) shadow_started[tree_root] <= 1'b1;
+    end
+  end
+
+  // nodes are expanded in the order they were visited
+  a_expand_in_visit_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bfs_expand |-> (bfs_bypass ? (expand_count == bfs_tail && bfs_expand_node == bfs_push_node) :
+                      (expand_count < bfs_tail &&
+                       bfs_expand_node == shadow_order[expand_count[NODE_ADDR_W-1:0]])));
+
+  // one tree per cluster
+  a_tree_root_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_open |-> !shadow_started[tree_root]);
+
+  // ==========================================================================
+  // Mark forwarding, against a shadow mark map
+  // ==========================================================================
+
+  logic [NUM_NODES-1:0] shadow_marked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || bfs_clear) shadow_marked <= '0;
+    else if (mark_wr_valid) shadow_marked[mark_wr_addr] <= 1'b1;
     else if (walk_peel_toggle)
-      shadow_toggled[walk_parent_addr] <= !shadow_toggled[walk_parent_addr];
+      shadow_marked[walk_parent_addr] <= !shadow_marked[walk_parent_addr];
   end
 
   a_mark_forwarding :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_peel_valid |-> walk_peel_toggled == shadow_toggled[walk_peel_addr]);
+      walk_peel_valid |-> walk_peel_marked == shadow_marked[walk_peel_addr]);
 
 endmodule
