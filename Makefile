@@ -47,6 +47,9 @@ VERIBLE_FLAGS   := lint/verible_format.flags
 VERIBLE_RULES   := lint/verible_lint.rules
 VERIBLE_FILES    = $(sort $(wildcard rtl/*.v rtl/asap7/*.v))
 
+# Icarus in its Verilog-2005 mode refuses SystemVerilog in the RTL
+IVERILOG        ?= iverilog
+
 # ----------------------------------------------------------------------------
 # Helpers
 # ----------------------------------------------------------------------------
@@ -71,7 +74,7 @@ define require_macros
 	$(call require_files,$(ASAP7_MACRO_LIBS))
 endef
 
-.PHONY: ci tools-check lint lint-verilator lint-slang lint-format lint-verible test perf model-test formal coverage mutants elab synth clean help \
+.PHONY: ci tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal coverage mutants elab synth clean help \
         pnr pnr-unit gate gate-smoke gate-reset \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7
@@ -103,13 +106,27 @@ ci:
 	exit $$status
 
 tools-check:
-	$(call require_tools,$(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(VERIBLE_LINT) $(PYTHON) $(TEAM_TOOLS))
-	@echo "tools found: $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(VERIBLE_LINT) $(PYTHON) $(TEAM_TOOLS)"
+	$(call require_tools,$(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(VERIBLE_LINT) $(IVERILOG) $(PYTHON) $(TEAM_TOOLS))
+	@echo "tools found: $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(VERIBLE_LINT) $(IVERILOG) $(PYTHON) $(TEAM_TOOLS)"
 
 # ============================================================================
 # Lint
 # ============================================================================
-lint: lint-verilator lint-slang lint-format lint-verible
+lint: lint-verilator lint-slang lint-format lint-verible lint-v2005
+
+# Every shipped build elaborates as Verilog-2005
+lint-v2005:
+	$(call require_tools,$(IVERILOG))
+	$(call require_files,$(RTL_LIST))
+	@mkdir -p $(LINT_DIR)
+	@status=0; for build in $(BUILDS); do \
+	  echo "verilog-2005 elaboration $$build"; \
+	  params=$$(case $$build in d17) echo "D=17 CHECK_TYPE=0";; d3) echo "D=3 CHECK_TYPE=0";; \
+	    d5) echo "D=5 CHECK_TYPE=0";; d5_xcheck) echo "D=5 CHECK_TYPE=1";; esac); \
+	  $(IVERILOG) -g2005 -o /dev/null -s $(TOP) -I rtl $$(for p in $$params; do echo -P$(TOP).$$p; done) \
+	    $$(grep '^rtl/.*\.v$$' $(RTL_LIST)) > $(LINT_DIR)/v2005_$$build.log 2>&1 \
+	    || { cat $(LINT_DIR)/v2005_$$build.log; status=1; }; \
+	done; exit $$status
 
 lint-verilator: $(BUILDS:%=lint-verilator-%) lint-verilator-asap7
 lint-slang: $(BUILDS:%=lint-slang-%) lint-slang-asap7

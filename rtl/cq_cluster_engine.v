@@ -3,18 +3,18 @@
 // ============================================================================
 
 module cq_cluster_engine #(
-    parameter  integer D           = 17,
-    parameter  integer CHECK_TYPE  = 0,
-    parameter  integer MAX_DEFECTS = 1024,
-    parameter  integer RING_SLOTS  = 8,
-    localparam integer WROUND_BITS = $clog2(3 * D + 1),
-    localparam integer STAB_BITS   = $clog2((D * D - 1) / 2),
-    localparam integer STAB_COUNT  = (D * D - 1) / 2,
-    localparam integer QUBIT_COUNT = D * D,
-    localparam integer SEQ_BITS    = 16,
-    localparam integer INDEX_BITS  = 16,
-    localparam integer WEIGHT_BITS = 3,
-    localparam integer REASON_BITS = 5
+    parameter integer D           = 17,
+    parameter integer CHECK_TYPE  = 0,
+    parameter integer MAX_DEFECTS = 1024,
+    parameter integer RING_SLOTS  = 8,
+    parameter integer WROUND_BITS = $clog2(3 * D + 1),
+    parameter integer STAB_BITS   = $clog2((D * D - 1) / 2),
+    parameter integer STAB_COUNT  = (D * D - 1) / 2,
+    parameter integer QUBIT_COUNT = D * D,
+    parameter integer SEQ_BITS    = 16,
+    parameter integer INDEX_BITS  = 16,
+    parameter integer WEIGHT_BITS = 3,
+    parameter integer REASON_BITS = 5
 ) (
     input                    clk,
     input                    rst_n,

@@ -3,16 +3,16 @@
 // ============================================================================
 
 module cq_edge_support #(
-    parameter  integer D              = 17,
-    parameter  integer CHECK_TYPE     = 0,
-    parameter  integer MAX_DEFECTS    = 1024,
-    parameter  integer RING_SLOTS     = 8,
-    localparam integer WROUND_BITS    = $clog2(3 * D + 1),
-    localparam integer NODE_BITS      = WROUND_BITS + $clog2((D * D - 1) / 2),
-    localparam integer NODE_ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2)),
-    localparam integer TAG_BITS       = 8,
-    localparam integer WEIGHT_BITS    = 3,
-    localparam integer DIR_COUNT      = 6
+    parameter integer D              = 17,
+    parameter integer CHECK_TYPE     = 0,
+    parameter integer MAX_DEFECTS    = 1024,
+    parameter integer RING_SLOTS     = 8,
+    parameter integer WROUND_BITS    = $clog2(3 * D + 1),
+    parameter integer NODE_BITS      = WROUND_BITS + $clog2((D * D - 1) / 2),
+    parameter integer NODE_ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2)),
+    parameter integer TAG_BITS       = 8,
+    parameter integer WEIGHT_BITS    = 3,
+    parameter integer DIR_COUNT      = 6
 ) (
     input                       clk,
     input                       rst_n,

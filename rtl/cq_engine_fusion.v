@@ -3,21 +3,21 @@
 // ============================================================================
 
 module cq_engine_fusion #(
-    parameter  integer D               = 17,
-    parameter  integer CHECK_TYPE      = 0,
-    parameter  integer MAX_DEFECTS     = 1024,
-    parameter  integer RING_SLOTS      = 8,
-    localparam integer WROUND_BITS     = $clog2(3 * D + 1),
-    localparam integer NODE_BITS       = WROUND_BITS + $clog2((D * D - 1) / 2),
-    localparam integer NODE_ADDR_BITS  = $clog2(3 * D * ((D * D - 1) / 2)),
-    localparam integer DEFECT_BITS     = $clog2(MAX_DEFECTS),
-    localparam integer TAG_BITS        = 8,
-    localparam integer DIR_COUNT       = 6,
-    localparam integer NODE_ENTRY_BITS = TAG_BITS + DEFECT_BITS,
-    localparam integer CL_BITS         = 4 * NODE_BITS + 2 * DEFECT_BITS + 9,
-    localparam integer FUSION_BITS     = NODE_BITS + DIR_COUNT + DEFECT_BITS,
-    localparam integer LIST_ADDR_BITS  = DEFECT_BITS + 2,
-    localparam integer FCOUNT_BITS     = NODE_ADDR_BITS + 1
+    parameter integer D               = 17,
+    parameter integer CHECK_TYPE      = 0,
+    parameter integer MAX_DEFECTS     = 1024,
+    parameter integer RING_SLOTS      = 8,
+    parameter integer WROUND_BITS     = $clog2(3 * D + 1),
+    parameter integer NODE_BITS       = WROUND_BITS + $clog2((D * D - 1) / 2),
+    parameter integer NODE_ADDR_BITS  = $clog2(3 * D * ((D * D - 1) / 2)),
+    parameter integer DEFECT_BITS     = $clog2(MAX_DEFECTS),
+    parameter integer TAG_BITS        = 8,
+    parameter integer DIR_COUNT       = 6,
+    parameter integer NODE_ENTRY_BITS = TAG_BITS + DEFECT_BITS,
+    parameter integer CL_BITS         = 4 * NODE_BITS + 2 * DEFECT_BITS + 9,
+    parameter integer FUSION_BITS     = NODE_BITS + DIR_COUNT + DEFECT_BITS,
+    parameter integer LIST_ADDR_BITS  = DEFECT_BITS + 2,
+    parameter integer FCOUNT_BITS     = NODE_ADDR_BITS + 1
 ) (
     input                        clk,
     input                        rst_n,

@@ -3,10 +3,10 @@
 // ============================================================================
 
 module cq_engine_scrub #(
-    parameter  integer D              = 17,
-    parameter  integer MAX_DEFECTS    = 1024,
-    parameter  integer RING_SLOTS     = 8,
-    localparam integer NODE_ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2))
+    parameter integer D              = 17,
+    parameter integer MAX_DEFECTS    = 1024,
+    parameter integer RING_SLOTS     = 8,
+    parameter integer NODE_ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2))
 ) (
     input                       clk,
     input                       rst_n,

@@ -3,16 +3,16 @@
 // ============================================================================
 
 module cq_engine_tables #(
-    parameter  integer D               = 17,
-    parameter  integer MAX_DEFECTS     = 1024,
-    parameter  integer RING_SLOTS      = 8,
-    localparam integer NODE_BITS       = $clog2(3 * D + 1) + $clog2((D * D - 1) / 2),
-    localparam integer NODE_ADDR_BITS  = $clog2(3 * D * ((D * D - 1) / 2)),
-    localparam integer DEFECT_BITS     = $clog2(MAX_DEFECTS),
-    localparam integer NODE_ENTRY_BITS = 8 + DEFECT_BITS,
-    localparam integer CL_BITS         = 4 * NODE_BITS + 2 * DEFECT_BITS + 9,
-    localparam integer FUSION_BITS     = NODE_BITS + 6 + DEFECT_BITS,
-    localparam integer LIST_ADDR_BITS  = DEFECT_BITS + 2
+    parameter integer D               = 17,
+    parameter integer MAX_DEFECTS     = 1024,
+    parameter integer RING_SLOTS      = 8,
+    parameter integer NODE_BITS       = $clog2(3 * D + 1) + $clog2((D * D - 1) / 2),
+    parameter integer NODE_ADDR_BITS  = $clog2(3 * D * ((D * D - 1) / 2)),
+    parameter integer DEFECT_BITS     = $clog2(MAX_DEFECTS),
+    parameter integer NODE_ENTRY_BITS = 8 + DEFECT_BITS,
+    parameter integer CL_BITS         = 4 * NODE_BITS + 2 * DEFECT_BITS + 9,
+    parameter integer FUSION_BITS     = NODE_BITS + 6 + DEFECT_BITS,
+    parameter integer LIST_ADDR_BITS  = DEFECT_BITS + 2
 ) (
     input                        clk,
     input                        node_en,

@@ -8,14 +8,14 @@ module cq_peel_forest #(
     parameter integer MAX_DEFECTS = 1024,
     parameter integer RING_SLOTS = 8,
     // port widths, the same as those of cq_defs.vh
-    localparam integer TAG_W = 8,
-    localparam integer DIR_BITS = 3,
-    localparam integer DIRS = 6,
-    localparam integer ENTRY_W = TAG_W + 1 + DIR_BITS,
-    localparam integer ROUND_BITS = $clog2(3 * D + 1),
-    localparam integer NODE_BITS = ROUND_BITS + $clog2((D * D - 1) / 2),
-    localparam integer ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2)),
-    localparam integer INDEX_BITS = $clog2(MAX_DEFECTS)
+    parameter integer TAG_W = 8,
+    parameter integer DIR_BITS = 3,
+    parameter integer DIRS = 6,
+    parameter integer ENTRY_W = TAG_W + 1 + DIR_BITS,
+    parameter integer ROUND_BITS = $clog2(3 * D + 1),
+    parameter integer NODE_BITS = ROUND_BITS + $clog2((D * D - 1) / 2),
+    parameter integer ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2)),
+    parameter integer INDEX_BITS = $clog2(MAX_DEFECTS)
 ) (
     input                           clk,
     input                           rst_n,

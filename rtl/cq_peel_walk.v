@@ -8,13 +8,13 @@ module cq_peel_walk #(
     parameter integer MAX_DEFECTS = 1024,
     parameter integer RING_SLOTS = 8,
     // port widths, the same as those of cq_defs.vh
-    localparam integer TAG_W = 8,
-    localparam integer DIR_BITS = 3,
-    localparam integer ROUND_BITS = $clog2(3 * D + 1),
-    localparam integer NODE_BITS = ROUND_BITS + $clog2((D * D - 1) / 2),
-    localparam integer ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2)),
-    localparam integer STABS = (D * D - 1) / 2,
-    localparam integer QUBITS = D * D
+    parameter integer TAG_W = 8,
+    parameter integer DIR_BITS = 3,
+    parameter integer ROUND_BITS = $clog2(3 * D + 1),
+    parameter integer NODE_BITS = ROUND_BITS + $clog2((D * D - 1) / 2),
+    parameter integer ADDR_BITS = $clog2(3 * D * ((D * D - 1) / 2)),
+    parameter integer STABS = (D * D - 1) / 2,
+    parameter integer QUBITS = D * D
 ) (
     input                   clk,
     input                   rst_n,

@@ -3,13 +3,13 @@
 // ============================================================================
 
 module cq_stab_rom #(
-    parameter  integer D           = 17,
-    parameter  integer CHECK_TYPE  = 0,
-    parameter  integer MAX_DEFECTS = 1024,
-    parameter  integer RING_SLOTS  = 8,
-    localparam integer STAB_BITS   = $clog2((D * D - 1) / 2),
-    localparam integer OFFSET_BITS = $clog2(((D + 1) / 2) * ((D + 1) / 2)),
-    localparam integer PAIR_BITS   = 8
+    parameter integer D           = 17,
+    parameter integer CHECK_TYPE  = 0,
+    parameter integer MAX_DEFECTS = 1024,
+    parameter integer RING_SLOTS  = 8,
+    parameter integer STAB_BITS   = $clog2((D * D - 1) / 2),
+    parameter integer OFFSET_BITS = $clog2(((D + 1) / 2) * ((D + 1) / 2)),
+    parameter integer PAIR_BITS   = 8
 ) (
     input  [    STAB_BITS-1:0] stabilizer,
     output [    PAIR_BITS-1:0] dir_kind,

@@ -3,16 +3,16 @@
 // ============================================================================
 
 module cq_uf_merge #(
-    parameter  integer D           = 17,
-    parameter  integer CHECK_TYPE  = 0,
-    parameter  integer MAX_DEFECTS = 1024,
-    parameter  integer RING_SLOTS  = 8,
-    localparam integer WROUND_BITS = $clog2(3 * D + 1),
-    localparam integer NODE_BITS   = WROUND_BITS + $clog2((D * D - 1) / 2),
-    localparam integer DEFECT_BITS = $clog2(MAX_DEFECTS),
-    localparam integer DIR_BITS    = 3,
-    localparam integer DIR_COUNT   = 6,
-    localparam integer CL_BITS     = 4 * NODE_BITS + 2 * DEFECT_BITS + 9
+    parameter integer D           = 17,
+    parameter integer CHECK_TYPE  = 0,
+    parameter integer MAX_DEFECTS = 1024,
+    parameter integer RING_SLOTS  = 8,
+    parameter integer WROUND_BITS = $clog2(3 * D + 1),
+    parameter integer NODE_BITS   = WROUND_BITS + $clog2((D * D - 1) / 2),
+    parameter integer DEFECT_BITS = $clog2(MAX_DEFECTS),
+    parameter integer DIR_BITS    = 3,
+    parameter integer DIR_COUNT   = 6,
+    parameter integer CL_BITS     = 4 * NODE_BITS + 2 * DEFECT_BITS + 9
 ) (
     input      [  NODE_BITS-1:0] fu_node,
     input      [  DIR_COUNT-1:0] fu_mask,
