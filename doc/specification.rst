@@ -776,9 +776,11 @@ tree (its first defect and its root).
 The test of a defect waits until the search is empty (both queues, the
 scan queue and every stage above), unless the defect is its own cluster
 root and no tree of the running search has that root. Such a defect cannot
-be reached by the running search, so its tree joins it. Every tree of the
-running search (at most 16) keeps its root until the search is empty, so
-no cluster gets two trees. The parent walk of the
+be reached by the running search, so its tree joins it. No test is issued
+while a parent walk runs or a seed waits for the port, so the root of a
+new tree is among the running trees before the next test. Every tree of
+the running search (at most 16) keeps its root until the search is empty,
+so no cluster gets two trees. The parent walk of the
 cluster table starts one cycle after the test that finds an unvisited
 defect that is not its own root. A root found by a test enters the visit
 check directly with that test's read data.
