@@ -782,8 +782,12 @@ new tree is among the running trees before the next test. Every tree of
 the running search (at most 16) keeps its root until the search is empty,
 so no cluster gets two trees. The parent walk of the
 cluster table starts one cycle after the test that finds an unvisited
-defect that is not its own root. A root found by a test enters the visit
-check directly with that test's read data.
+defect that is not its own root. An own root without the boundary flag,
+found unvisited by a test, enters the visit check directly with that
+test's read data. Every other tree starts with a seed read: of the node of
+the cluster's lowest boundary edge, with that edge's direction as the
+parent direction, when the cluster touched the boundary, and of the node
+of the tested defect otherwise.
 
 Two paths run from read data to the next access of the same table. The
 parent walk uses the parent read from the cluster table as its next
