@@ -5,62 +5,45 @@
 module cq_commit_reorder #(
     parameter integer D           = 17,
     parameter integer NUM_ENGINES = 4,
+    /* verilator lint_off UNUSEDPARAM */
     parameter integer MAX_DEFECTS = 1024,
-    parameter integer RING_SLOTS  = 8
+    /* verilator lint_on UNUSEDPARAM */
+    parameter integer RING_SLOTS  = 8,
+
+    // port widths, as in cq_defs.vh
+    localparam integer NUM_QUBITS = D * D,
+    localparam integer SEQ_W      = 16,
+    localparam integer SEGIDX_W   = 16,
+    localparam integer REASON_W   = 5
 ) (
-    clk,
-    rst_n,
-    res_valid,
-    res_ready,
-    res_seq,
-    res_index,
-    res_type,
-    res_last,
-    res_frame,
-    res_flip,
-    res_reason,
-    head_valid,
-    head_seq,
-    head_index,
-    head_type,
-    head_last,
-    head_frame,
-    head_flip,
-    head_reason,
-    head_commit
+    input clk,
+    input rst_n,
+
+    // engine results
+    input  [           NUM_ENGINES-1:0] res_valid,
+    output [           NUM_ENGINES-1:0] res_ready,
+    input  [     NUM_ENGINES*SEQ_W-1:0] res_seq,
+    input  [  NUM_ENGINES*SEGIDX_W-1:0] res_index,
+    input  [           NUM_ENGINES-1:0] res_type,
+    input  [           NUM_ENGINES-1:0] res_last,
+    input  [NUM_ENGINES*NUM_QUBITS-1:0] res_frame,
+    input  [           NUM_ENGINES-1:0] res_flip,
+    input  [  NUM_ENGINES*REASON_W-1:0] res_reason,
+
+    // head slot
+    output                  head_valid,
+    output [     SEQ_W-1:0] head_seq,
+    output [  SEGIDX_W-1:0] head_index,
+    output                  head_type,
+    output                  head_last,
+    output [NUM_QUBITS-1:0] head_frame,
+    output                  head_flip,
+    output [  REASON_W-1:0] head_reason,
+    input                   head_commit
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  `include "cq_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
-
   // verilog_format: off
-  input                               clk;
-  input                               rst_n;
-
-  // engine results
-  input             [NUM_ENGINES-1:0] res_valid;
-  output            [NUM_ENGINES-1:0] res_ready;
-  input       [NUM_ENGINES*SEQ_W-1:0] res_seq;
-  input    [NUM_ENGINES*SEGIDX_W-1:0] res_index;
-  input             [NUM_ENGINES-1:0] res_type;
-  input             [NUM_ENGINES-1:0] res_last;
-  input  [NUM_ENGINES*NUM_QUBITS-1:0] res_frame;
-  input             [NUM_ENGINES-1:0] res_flip;
-  input    [NUM_ENGINES*REASON_W-1:0] res_reason;
-
-  // head slot
-  output                              head_valid;
-  output                  [SEQ_W-1:0] head_seq;
-  output               [SEGIDX_W-1:0] head_index;
-  output                              head_type;
-  output                              head_last;
-  output             [NUM_QUBITS-1:0] head_frame;
-  output                              head_flip;
-  output               [REASON_W-1:0] head_reason;
-  input                               head_commit;
-
-  // verilog_format: off
+  localparam integer SLOT_W         = $clog2(RING_SLOTS);
   localparam integer SLOT_BITS      = (SLOT_W > 0) ? SLOT_W : 1;
   localparam integer FRAME_RAM_BITS = 4096;
   // verilog_format: on
@@ -69,13 +52,16 @@ module cq_commit_reorder #(
   // Slot state
   // ==========================================================================
 
-  reg     [ RING_SLOTS-1:0] slot_full;
-  reg     [   SEGIDX_W-1:0] slot_index   [0:RING_SLOTS-1];
-  reg     [   REASON_W-1:0] slot_reason  [0:RING_SLOTS-1];
-  reg     [ RING_SLOTS-1:0] slot_type;
-  reg     [ RING_SLOTS-1:0] slot_last;
-  reg     [ RING_SLOTS-1:0] slot_flip;
-  reg     [      SEQ_W-1:0] head_seq_q;
+  reg  [ RING_SLOTS-1:0] slot_full_reg;
+  reg  [   SEGIDX_W-1:0] slot_index_reg [0:RING_SLOTS-1];
+  reg  [   REASON_W-1:0] slot_reason_reg[0:RING_SLOTS-1];
+  reg  [ RING_SLOTS-1:0] slot_type_reg;
+  reg  [ RING_SLOTS-1:0] slot_last_reg;
+  reg  [ RING_SLOTS-1:0] slot_flip_reg;
+  reg  [      SEQ_W-1:0] head_seq_reg;
+
+  wire [      SEQ_W-1:0] head_seq_next;
+  wire [ RING_SLOTS-1:0] slot_full_next;
 
   // ==========================================================================
   // Accept one result per cycle
@@ -83,22 +69,23 @@ module cq_commit_reorder #(
 
   // A result waits while its slot is still full. The dispatcher never reuses
   // a slot before its commit, so this check only guards against a fault.
-  reg     [NUM_ENGINES-1:0] candidate;
-  reg     [NUM_ENGINES-1:0] grant;
-  reg     [  SLOT_BITS-1:0] engine_slot;
-  reg     [  SLOT_BITS-1:0] write_slot;
-  reg     [ NUM_QUBITS-1:0] write_frame;
-  reg     [   SEGIDX_W-1:0] write_index;
-  reg     [   REASON_W-1:0] write_reason;
-  reg                       write_type;
-  reg                       write_last;
-  reg                       write_flip;
-  wire                      write_en;
-  reg                       taken;
-  integer                   engine;
+  reg  [NUM_ENGINES-1:0] candidate;
+  reg  [NUM_ENGINES-1:0] grant;
+  reg  [  SLOT_BITS-1:0] engine_slot;
+  reg  [  SLOT_BITS-1:0] write_slot;
+  reg  [ NUM_QUBITS-1:0] write_frame;
+  reg  [   SEGIDX_W-1:0] write_index;
+  reg  [   REASON_W-1:0] write_reason;
+  reg                    write_type;
+  reg                    write_last;
+  reg                    write_flip;
+  reg                    taken;
+  wire                   write_en;
 
   // lowest engine first
-  always @(*) begin
+  always @(*) begin : b_grant
+    integer engine;
+
     taken        = 1'b0;
     write_slot   = {SLOT_BITS{1'b0}};
     write_frame  = {NUM_QUBITS{1'b0}};
@@ -109,7 +96,7 @@ module cq_commit_reorder #(
     write_flip   = 1'b0;
     for (engine = 0; engine < NUM_ENGINES; engine = engine + 1) begin
       engine_slot       = slot_of(res_seq[engine*SEQ_W+:SEQ_W]);
-      candidate[engine] = res_valid[engine] & ~slot_full[engine_slot];
+      candidate[engine] = res_valid[engine] & ~slot_full_reg[engine_slot];
       grant[engine]     = candidate[engine] & ~taken;
       taken             = taken | candidate[engine];
       if (grant[engine]) begin
@@ -137,11 +124,11 @@ module cq_commit_reorder #(
     for (slot = 0; slot < RING_SLOTS; slot = slot + 1) begin : g_status
       always @(posedge clk) begin
         if (write_en && write_slot == slot) begin
-          slot_index[slot]  <= write_index;
-          slot_reason[slot] <= write_reason;
-          slot_type[slot]   <= write_type;
-          slot_last[slot]   <= write_last;
-          slot_flip[slot]   <= write_flip;
+          slot_index_reg[slot]  <= write_index;
+          slot_reason_reg[slot] <= write_reason;
+          slot_type_reg[slot]   <= write_type;
+          slot_last_reg[slot]   <= write_last;
+          slot_flip_reg[slot]   <= write_flip;
         end
       end
     end
@@ -155,26 +142,28 @@ module cq_commit_reorder #(
   wire                 head_ready;
   wire                 commit_en;
 
-  assign head_slot = slot_of(head_seq_q);
-  assign commit_en = head_commit & head_ready;
+  assign head_slot     = slot_of(head_seq_reg);
+  assign commit_en     = head_commit & head_ready;
+  assign head_seq_next = commit_en ? head_seq_reg + 1'b1 : head_seq_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_seq_q <= {SEQ_W{1'b0}};
-    end else if (commit_en) begin
-      head_seq_q <= head_seq_q + 1'b1;
+      head_seq_reg <= {SEQ_W{1'b0}};
+    end else begin
+      head_seq_reg <= head_seq_next;
     end
   end
 
   generate
     for (slot = 0; slot < RING_SLOTS; slot = slot + 1) begin : g_full
+      assign slot_full_next[slot] = (write_en && write_slot == slot)
+          || (slot_full_reg[slot] && !(commit_en && head_slot == slot));
+
       always @(posedge clk) begin
         if (!rst_n) begin
-          slot_full[slot] <= 1'b0;
-        end else if (write_en && write_slot == slot) begin
-          slot_full[slot] <= 1'b1;
-        end else if (commit_en && head_slot == slot) begin
-          slot_full[slot] <= 1'b0;
+          slot_full_reg[slot] <= 1'b0;
+        end else begin
+          slot_full_reg[slot] <= slot_full_next[slot];
         end
       end
     end
@@ -186,37 +175,38 @@ module cq_commit_reorder #(
 
   generate
     if (RING_SLOTS * NUM_QUBITS < FRAME_RAM_BITS) begin : g_frame_flops
-      reg [NUM_QUBITS-1:0] slot_frame[0:RING_SLOTS-1];
+      reg [NUM_QUBITS-1:0] slot_frame_reg[0:RING_SLOTS-1];
 
       for (slot = 0; slot < RING_SLOTS; slot = slot + 1) begin : g_slot
         always @(posedge clk) begin
           if (write_en && write_slot == slot) begin
-            slot_frame[slot] <= write_frame;
+            slot_frame_reg[slot] <= write_frame;
           end
         end
       end
 
-      assign head_frame = slot_frame[head_slot];
-      assign head_ready = slot_full[head_slot];
+      assign head_frame = slot_frame_reg[head_slot];
+      assign head_ready = slot_full_reg[head_slot];
     end else begin : g_frame_ram
       // The RAM read lags by a cycle, so the slot the head will point at
       // next is read whenever the head moves or that slot is written. A
       // write in the cycle of the read returns old data and forces a reread.
       wire [SLOT_BITS-1:0] next_head_slot;
-      reg                  frame_stale;
+      reg                  frame_stale_reg;
+      wire                 frame_stale_next;
       wire                 write_next;
       wire                 frame_read;
 
-      assign next_head_slot = slot_of(head_seq_q + {{(SEQ_W - 1) {1'b0}}, commit_en});
-
-      assign write_next = write_en & (write_slot == next_head_slot);
-      assign frame_read = commit_en | write_next | frame_stale;
+      assign next_head_slot   = slot_of(head_seq_next);
+      assign write_next       = write_en & (write_slot == next_head_slot);
+      assign frame_read       = commit_en | write_next | frame_stale_reg;
+      assign frame_stale_next = frame_read ? write_next : frame_stale_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          frame_stale <= 1'b0;
-        end else if (frame_read) begin
-          frame_stale <= write_next;
+          frame_stale_reg <= 1'b0;
+        end else begin
+          frame_stale_reg <= frame_stale_next;
         end
       end
 
@@ -233,7 +223,7 @@ module cq_commit_reorder #(
           .wdata(write_frame)
       );
 
-      assign head_ready = slot_full[head_slot] & ~frame_stale;
+      assign head_ready = slot_full_reg[head_slot] & ~frame_stale_reg;
     end
   endgenerate
 
@@ -242,12 +232,12 @@ module cq_commit_reorder #(
   // ==========================================================================
 
   assign head_valid  = head_ready;
-  assign head_seq    = head_seq_q;
-  assign head_index  = slot_index[head_slot];
-  assign head_type   = slot_type[head_slot];
-  assign head_last   = slot_last[head_slot];
-  assign head_flip   = slot_flip[head_slot];
-  assign head_reason = slot_reason[head_slot];
+  assign head_seq    = head_seq_reg;
+  assign head_index  = slot_index_reg[head_slot];
+  assign head_type   = slot_type_reg[head_slot];
+  assign head_last   = slot_last_reg[head_slot];
+  assign head_flip   = slot_flip_reg[head_slot];
+  assign head_reason = slot_reason_reg[head_slot];
 
   // ==========================================================================
   // Slot of a sequence number
@@ -256,7 +246,6 @@ module cq_commit_reorder #(
   /* verilator lint_off UNUSEDSIGNAL */
   function [SLOT_BITS-1:0] slot_of;
     input [SEQ_W-1:0] seq;
-    // verilog_format: on
     begin
       if (SLOT_W > 0) slot_of = seq[SLOT_BITS-1:0];
       else slot_of = {SLOT_BITS{1'b0}};
