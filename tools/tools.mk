@@ -51,6 +51,11 @@ SYNTH_RUN     ?= $(SYNTH) --run-record
 PNR_EXE      ?= $(shell command -v $(PNR) 2>/dev/null)
 EQUIV_RUN    ?= $(EQUIV) --config
 
+# Unit equivalence (make equiv): synthesis, reference and check of one
+# module, run by a script that takes the commands from the environment.
+EQUIV_SCRIPT ?= $(TOOLS_DIR)/equiv.sh
+EQUIV_ENV    ?= SYNTH=$(SYNTH) EQUIV=$(EQUIV)
+
 # ----------------------------------------------------------------------------
 # Tool presence
 # ----------------------------------------------------------------------------
