@@ -63,7 +63,7 @@ define require_macros
 	$(call require_files,$(ASAP7_MACRO_LIBS))
 endef
 
-.PHONY: ci tools-check lint lint-verilator lint-slang test perf model-test formal coverage mutants elab synth clean help \
+.PHONY: ci tools-check lint lint-verilator lint-slang test perf model-test formal equiv coverage mutants elab synth clean help \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7
 
@@ -74,6 +74,7 @@ help:
 	@echo "make elab   synthesis lint: latches, loops, undriven and multiple drivers"
 	@echo "make synth  synthesis at D=17 with four engines, ASAP7 slow corner"
 	@echo "make formal    SymbiYosys proofs at D=3"
+	@echo "make equiv     equivalence of synthesized units with their RTL"
 	@echo "make coverage  line and branch coverage of the RTL"
 	@echo "make mutants   the mutant table against its tests"
 	@echo "make ci        lint, test, elab, formal, coverage and mutants"
@@ -165,6 +166,10 @@ model-test:
 formal:
 	$(call require_files,formal/Makefile)
 	$(MAKE) -C formal -j3 formal
+
+equiv:
+	$(call require_files,formal/Makefile)
+	$(MAKE) -C formal equiv
 
 coverage:
 	$(call require_files,dv/coverage/Makefile)
