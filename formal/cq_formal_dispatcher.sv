@@ -233,14 +233,14 @@ module cq_formal_dispatcher #(
   wire    [     SLOT_W-1:0] desc_slot = slot_of(desc_seq);
   wire    [      SEQ_W-1:0] desc_ahead = open_seq - desc_seq;
 
-  integer                   engine;
-  integer                   slot;
-
   // ==========================================================================
   // Neighbour rules
   // ==========================================================================
 
-  always @(*) begin
+  always @(*) begin : b_neighbours
+    integer engine;
+    integer slot;
+
     if (!started) assume (!rst_n);
 
     // ingest admits into a free slot and closes what it opened
@@ -299,7 +299,8 @@ module cq_formal_dispatcher #(
   // Harness state
   // ==========================================================================
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_harness
+    integer engine;
     read_q          <= rst_n & store_rd_valid;
     bank_count_q    <= bank_count;
     bank_overflow_q <= bank_overflow;
@@ -441,6 +442,8 @@ module cq_formal_dispatcher #(
     if (rst_n && started) begin
       cover (desc_any && desc_type == WIN_B);
       cover (seg_open_valid && open_seq == RING_SLOTS + 1);
+      // a last seam released at its own commit
+      cover (commit_valid && spec_seam[commit_slot] && spec_last[commit_slot]);
     end
   end
 

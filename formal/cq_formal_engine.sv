@@ -90,9 +90,9 @@ module cq_formal_engine #(
   localparam [4:0] ST_IDLE = 5'd1;
   localparam [4:0] ST_LOAD = 5'd4;
   localparam [4:0] ST_LIST = 5'd5;
-  localparam [4:0] ST_FENTRY = 5'd12;
-  localparam [4:0] ST_FUNION = 5'd20;
-  localparam [4:0] ST_PEEL = 5'd22;
+  localparam [4:0] ST_FENTRY = 5'd11;
+  localparam [4:0] ST_FUNION = 5'd16;
+  localparam [4:0] ST_PEEL = 5'd18;
 
   // ==========================================================================
   // Unit under proof
@@ -272,12 +272,11 @@ module cq_formal_engine #(
   // root of every defect and member counts, by pointer chasing
   reg [DEFECT_W-1:0] root_of[0:MAX_DEFECTS-1];
   reg [DCOUNT_W-1:0] members[0:MAX_DEFECTS-1];
-  integer defect;
-  integer step;
-  integer root;
-  integer node;
+  always @(*) begin : b_roots
+    integer defect;
+    integer step;
+    integer root;
 
-  always @(*) begin
     for (defect = 0; defect < MAX_DEFECTS; defect = defect + 1) begin
       root_of[defect] = defect;
       for (step = 0; step < MAX_DEFECTS; step = step + 1) begin
@@ -299,7 +298,11 @@ module cq_formal_engine #(
   wire settled = (obs_state == ST_LIST) || (obs_state == ST_FENTRY) || (obs_state == ST_PEEL);
   wire [DEFECT_W-1:0] write_parent = obs_cl_wdata[CL_PARENT+:DEFECT_W];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_checks
+    integer defect;
+    integer root;
+    integer node;
+
     if (rst_n && started) begin
       // entries and parent pointers name loaded defects only
       if (cl_write) begin

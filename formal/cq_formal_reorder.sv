@@ -163,7 +163,10 @@ module cq_formal_reorder #(
     end
   endfunction
 
-  integer engine;
+  // Each always block has loop variables of its own, because the slang
+  // front end builds wrong logic from one shared between blocks.
+  integer shadow_engine;
+  integer rule_engine;
   integer other;
   integer check;
 
@@ -173,22 +176,22 @@ module cq_formal_reorder #(
       stored     <= {RING_SLOTS{1'b0}};
       expect_seq <= {SEQ_W{1'b0}};
     end else begin
-      for (engine = 0; engine < NUM_ENGINES; engine = engine + 1) begin
-        if (res_valid[engine]) issued[slot_of(res_seq[engine*SEQ_W+:SEQ_W])] <= 1'b1;
-        if (accepted[engine]) begin
-          stored[slot_of(res_seq[engine*SEQ_W+:SEQ_W])] <= 1'b1;
+      for (shadow_engine = 0; shadow_engine < NUM_ENGINES; shadow_engine = shadow_engine + 1) begin
+        if (res_valid[shadow_engine]) issued[slot_of(res_seq[shadow_engine*SEQ_W+:SEQ_W])] <= 1'b1;
+        if (accepted[shadow_engine]) begin
+          stored[slot_of(res_seq[shadow_engine*SEQ_W+:SEQ_W])] <= 1'b1;
           shadow_index[slot_of(
-              res_seq[engine*SEQ_W+:SEQ_W]
-          )] <= res_index[engine*SEGIDX_W+:SEGIDX_W];
-          shadow_type[slot_of(res_seq[engine*SEQ_W+:SEQ_W])] <= res_type[engine];
-          shadow_last[slot_of(res_seq[engine*SEQ_W+:SEQ_W])] <= res_last[engine];
-          shadow_flip[slot_of(res_seq[engine*SEQ_W+:SEQ_W])] <= res_flip[engine];
+              res_seq[shadow_engine*SEQ_W+:SEQ_W]
+          )] <= res_index[shadow_engine*SEGIDX_W+:SEGIDX_W];
+          shadow_type[slot_of(res_seq[shadow_engine*SEQ_W+:SEQ_W])] <= res_type[shadow_engine];
+          shadow_last[slot_of(res_seq[shadow_engine*SEQ_W+:SEQ_W])] <= res_last[shadow_engine];
+          shadow_flip[slot_of(res_seq[shadow_engine*SEQ_W+:SEQ_W])] <= res_flip[shadow_engine];
           shadow_frame[slot_of(
-              res_seq[engine*SEQ_W+:SEQ_W]
-          )] <= res_frame[engine*NUM_QUBITS+:NUM_QUBITS];
+              res_seq[shadow_engine*SEQ_W+:SEQ_W]
+          )] <= res_frame[shadow_engine*NUM_QUBITS+:NUM_QUBITS];
           shadow_reason[slot_of(
-              res_seq[engine*SEQ_W+:SEQ_W]
-          )] <= res_reason[engine*REASON_W+:REASON_W];
+              res_seq[shadow_engine*SEQ_W+:SEQ_W]
+          )] <= res_reason[shadow_engine*REASON_W+:REASON_W];
         end
       end
       if (commit_valid) begin
@@ -220,24 +223,24 @@ module cq_formal_reorder #(
   // commit, which is what the dispatcher's slot rules give.
   always @(*) begin
     other = 0;
-    for (engine = 0; engine < NUM_ENGINES; engine = engine + 1) begin
-      if (!rst_n) assume (!res_valid[engine]);
-      if (rst_n && valid_q[engine]) begin
-        assume (res_valid[engine]);
-        assume (res_seq[engine*SEQ_W+:SEQ_W] == seq_q[engine*SEQ_W+:SEQ_W]);
-        assume (res_index[engine*SEGIDX_W+:SEGIDX_W] == index_q[engine*SEGIDX_W+:SEGIDX_W]);
-        assume (res_type[engine] == type_q[engine]);
-        assume (res_last[engine] == last_q[engine]);
-        assume (res_frame[engine*NUM_QUBITS+:NUM_QUBITS] == frame_q[engine*NUM_QUBITS+:NUM_QUBITS]);
-        assume (res_flip[engine] == flip_q[engine]);
-        assume (res_reason[engine*REASON_W+:REASON_W] == reason_q[engine*REASON_W+:REASON_W]);
+    for (rule_engine = 0; rule_engine < NUM_ENGINES; rule_engine = rule_engine + 1) begin
+      if (!rst_n) assume (!res_valid[rule_engine]);
+      if (rst_n && valid_q[rule_engine]) begin
+        assume (res_valid[rule_engine]);
+        assume (res_seq[rule_engine*SEQ_W+:SEQ_W] == seq_q[rule_engine*SEQ_W+:SEQ_W]);
+        assume (res_index[rule_engine*SEGIDX_W+:SEGIDX_W] == index_q[rule_engine*SEGIDX_W+:SEGIDX_W]);
+        assume (res_type[rule_engine] == type_q[rule_engine]);
+        assume (res_last[rule_engine] == last_q[rule_engine]);
+        assume (res_frame[rule_engine*NUM_QUBITS+:NUM_QUBITS] == frame_q[rule_engine*NUM_QUBITS+:NUM_QUBITS]);
+        assume (res_flip[rule_engine] == flip_q[rule_engine]);
+        assume (res_reason[rule_engine*REASON_W+:REASON_W] == reason_q[rule_engine*REASON_W+:REASON_W]);
       end
-      if (rst_n && res_valid[engine] && !valid_q[engine]) begin
-        assume ((res_seq[engine*SEQ_W+:SEQ_W] - expect_seq) < RING_SLOTS);
-        assume (!issued[slot_of(res_seq[engine*SEQ_W+:SEQ_W])]);
+      if (rst_n && res_valid[rule_engine] && !valid_q[rule_engine]) begin
+        assume ((res_seq[rule_engine*SEQ_W+:SEQ_W] - expect_seq) < RING_SLOTS);
+        assume (!issued[slot_of(res_seq[rule_engine*SEQ_W+:SEQ_W])]);
         for (other = 0; other < NUM_ENGINES; other = other + 1) begin
-          if (other != engine && res_valid[other]) begin
-            assume (slot_of(res_seq[engine*SEQ_W+:SEQ_W]) != slot_of(res_seq[other*SEQ_W+:SEQ_W]));
+          if (other != rule_engine && res_valid[other]) begin
+            assume (slot_of(res_seq[rule_engine*SEQ_W+:SEQ_W]) != slot_of(res_seq[other*SEQ_W+:SEQ_W]));
           end
         end
       end

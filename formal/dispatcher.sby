@@ -3,24 +3,29 @@
 # ============================================================================
 
 [tasks]
-bmc
-cover
+bmc verilog
+cover verilog
+slang_bmc bmc slang
+slang_cover cover slang
 
 [options]
 bmc: mode bmc
 bmc: depth 30
 cover: mode cover
-cover: depth 30
+cover: depth 26
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-# Depth 30 reaches a B window dispatch and a reused slot. The release of a
-# seam at the next core's commit needs about 45 cycles and is not reached.
-read_verilog -formal -sv -I. cq_ram_1r1w.v cq_dispatch_loader.v cq_dispatcher.v cq_formal_dispatcher.sv
-chparam -set D 3 -set NUM_ENGINES 2 -set MAX_DEFECTS 8 -set RING_SLOTS 4 cq_formal_dispatcher
+# A B window is dispatched at step 19 and a slot is reused at step 24, so
+# the cover stops at 26 and the proof runs to 30. A seam released at the
+# next core's commit is first reached at step 33 and a last seam released
+# at its own commit at step 24, so the proof does not reach the first.
+verilog: read_verilog -formal -sv -I. cq_ram_1r1w.v cq_dispatch_loader.v cq_dispatcher.v cq_formal_dispatcher.sv
+verilog: chparam -set D 3 -set NUM_ENGINES 2 -set MAX_DEFECTS 8 -set RING_SLOTS 4 cq_formal_dispatcher
+slang: read_slang -I. --top cq_formal_dispatcher -G D=3 -G NUM_ENGINES=2 -G MAX_DEFECTS=8 -G RING_SLOTS=4 cq_ram_1r1w.v cq_dispatch_loader.v cq_dispatcher.v cq_formal_dispatcher.sv
 prep -top cq_formal_dispatcher
 flatten
 memory_map -formal

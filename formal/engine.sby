@@ -3,8 +3,10 @@
 # ============================================================================
 
 [tasks]
-bmc
-cover
+bmc verilog
+cover verilog
+slang_bmc bmc slang
+slang_cover cover slang
 
 [options]
 bmc: mode bmc
@@ -20,8 +22,9 @@ cover: smtbmc yices
 # Windows are limited to three rounds and three defects, and the peeler has
 # free outputs, so that depth 48 fits the time budget. Depth 48 covers the
 # tag pass after reset, the first load and its first list scan.
-read_verilog -defer -formal -sv -I. cq_ram_1rw.v cq_ram_1r1w.v cq_stab_rom.v cq_edge_support.v cq_formal_peeler_free.sv cq_uf_merge.v cq_engine_tables.v cq_cluster_engine.v cq_formal_engine.sv
-hierarchy -top cq_formal_engine -chparam D 3 -chparam CHECK_TYPE 0 -chparam MAX_DEFECTS 8 -chparam RING_SLOTS 4 -chparam PROOF_ROUNDS 3 -chparam PROOF_DEFECTS 3
+verilog: read_verilog -defer -formal -sv -I. cq_ram_1rw.v cq_ram_1r1w.v cq_stab_rom.v cq_edge_support.v cq_formal_peeler_free.sv cq_uf_merge.v cq_engine_tables.v cq_cluster_engine.v cq_formal_engine.sv
+verilog: hierarchy -top cq_formal_engine -chparam D 3 -chparam CHECK_TYPE 0 -chparam MAX_DEFECTS 8 -chparam RING_SLOTS 4 -chparam PROOF_ROUNDS 3 -chparam PROOF_DEFECTS 3
+slang: read_slang -I. --top cq_formal_engine -G D=3 -G CHECK_TYPE=0 -G MAX_DEFECTS=8 -G RING_SLOTS=4 -G PROOF_ROUNDS=3 -G PROOF_DEFECTS=3 cq_ram_1rw.v cq_ram_1r1w.v cq_stab_rom.v cq_edge_support.v cq_formal_peeler_free.sv cq_uf_merge.v cq_engine_tables.v cq_cluster_engine.v cq_formal_engine.sv
 prep -top cq_formal_engine
 flatten
 delete -port cq_formal_engine/obs_*
