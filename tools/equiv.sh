@@ -3,6 +3,10 @@
 # equiv.sh : gatesyn netlist against RTL with eqcheck
 # ============================================================================
 # Usage: equiv.sh OUT TOP "NAME=VALUE .." "INCLUDE_DIRS" "LIBS" "DONT_USE" SOURCES..
+# EQUIV_BLACKBOX names modules (RAM wrappers) that both sides keep as boxes,
+# so that the check compares them at their pins. EQUIV_ALLOW_X=1 accepts x
+# findings of the reference (reads past the end of a table) and lets such an
+# x take any value, which the unit's make rule must give a reason for.
 # Only an eqcheck exit of 0 passes. A refused input, a finding that the
 # check would have to waive, no answer and a fault all fail.
 
@@ -44,6 +48,14 @@ for source in "$@"; do
 done
 
 design_flags=(--top "$top")
+# A box is named by its parameters, because the checker reads no
+# parameters on an instance.
+for box in ${EQUIV_BLACKBOX:-}; do
+  design_flags+=(--blackbox "$box")
+done
+if [ -n "${EQUIV_BLACKBOX:-}" ]; then
+  design_flags+=(--boxes-by-parameters)
+fi
 for param in $params; do
   design_flags+=(-G "$param")
 done
@@ -80,8 +92,18 @@ cd "$out" || exit 3
   || { tail -n 20 reference.log; echo "equiv.sh: reference of $top failed" >&2; exit 1; }
 
 # Names in use are expected. Anything else would need a don't-care or a
-# waiver, so it stops the check.
-findings=$(grep -vE '^(wire|memory|module|file|box) ' in/reference.findings)
+# waiver, so it stops the check, unless x findings are accepted for the unit.
+golden_x=free
+expected='^(wire|memory|module|file|box) '
+if [ "${EQUIV_ALLOW_X:-0}" = 1 ]; then
+  expected='^(wire|memory|module|file|box|x|warning) '
+  if grep -qE '^(x|warning) ' in/reference.findings; then
+    golden_x=dont_care
+    echo "equiv.sh: accepted x findings of the reference:"
+    grep -E '^(x|warning) ' in/reference.findings
+  fi
+fi
+findings=$(grep -vE "$expected" in/reference.findings)
 if [ -n "$findings" ]; then
   echo "$findings"
   echo "equiv.sh: the reference of $top has findings" >&2
@@ -99,7 +121,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
