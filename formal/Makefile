@@ -25,8 +25,9 @@ TASKS  := dispatcher:bmc dispatcher:cover \
 PROOFS := $(foreach t,$(TASKS),$(t) $(word 1,$(subst :, ,$(t))):slang_$(word 2,$(subst :, ,$(t))))
 
 # Known failures run and are reported, and do not fail the target. Through
-# the slang front end the union harness has no state that meets its start
-# assumptions, so its proof would be vacuous and its cover fails.
+# the slang front end the union harness does not build: the netlist that
+# read_slang makes for it has several drivers on the harness input that
+# holds the fusion list (bits driven from the fusion unit's edge decode).
 KNOWN_FAILS := union:slang_prove union:slang_cover
 KNOWN_NAMES := $(foreach p,$(KNOWN_FAILS),$(subst :,_,$(p)))
 
@@ -92,10 +93,19 @@ include $(ROOT)/tools/tools.mk
 include $(ROOT)/syn/asap7.mk
 
 EQUIV_DIR   ?= $(ROOT)/build/equiv
-EQUIV_UNITS := cq_commit_reorder
+EQUIV_UNITS := cq_commit_reorder cq_edge_support
 
 EQUIV_PARAMS_cq_commit_reorder  := D=17 NUM_ENGINES=4 MAX_DEFECTS=1024 RING_SLOTS=8
 EQUIV_SOURCES_cq_commit_reorder := $(ROOT)/rtl/cq_commit_reorder.v
+
+# The edge banks are compared at the pins of their RAM wrapper. The
+# stabilizer table is read past its end only for stabilizer numbers that do
+# not exist, where the RTL gives x, so those x may take any value.
+EQUIV_PARAMS_cq_edge_support   := D=17 CHECK_TYPE=0 MAX_DEFECTS=1024 RING_SLOTS=8
+EQUIV_SOURCES_cq_edge_support  := $(ROOT)/rtl/cq_ram_1rw.v $(ROOT)/rtl/cq_stab_rom.v \
+                                  $(ROOT)/rtl/cq_edge_support.v
+EQUIV_BOXES_cq_edge_support    := cq_ram_1rw
+EQUIV_X_cq_edge_support        := 1
 
 EQUIV_RESULTS := $(foreach u,$(EQUIV_UNITS),$(EQUIV_DIR)/$(u).result)
 
@@ -115,7 +125,8 @@ $(EQUIV_RESULTS): $(EQUIV_DIR)/%.result:
 	@mkdir -p $(EQUIV_DIR)
 	@rm -f $@
 	@echo "equivalence $* ($(EQUIV_PARAMS_$*))"
-	@if $(EQUIV_ENV) $(EQUIV_SCRIPT) $(EQUIV_DIR)/$* $* "$(EQUIV_PARAMS_$*)" "$(ROOT)/rtl" \
+	@if $(EQUIV_ENV) EQUIV_BLACKBOX="$(EQUIV_BOXES_$*)" EQUIV_ALLOW_X="$(EQUIV_X_$*)" \
+	     $(EQUIV_SCRIPT) $(EQUIV_DIR)/$* $* "$(EQUIV_PARAMS_$*)" "$(ROOT)/rtl" \
 	     "$(ASAP7_WC_LIBS)" "$(ASAP7_DONT_USE)" $(EQUIV_SOURCES_$*) > $(EQUIV_DIR)/$*.log 2>&1; then \
 	  echo "PASS $*: netlist equivalent to RTL" > $@; \
 	else \

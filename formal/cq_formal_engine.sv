@@ -89,10 +89,8 @@ module cq_formal_engine #(
   localparam [4:0] ST_INIT = 5'd0;
   localparam [4:0] ST_IDLE = 5'd1;
   localparam [4:0] ST_LOAD = 5'd4;
-  localparam [4:0] ST_LIST = 5'd5;
-  localparam [4:0] ST_FENTRY = 5'd11;
-  localparam [4:0] ST_FUNION = 5'd16;
-  localparam [4:0] ST_PEEL = 5'd18;
+  localparam [4:0] ST_SCAN = 5'd5;
+  localparam [4:0] ST_PEEL = 5'd7;
 
   // ==========================================================================
   // Unit under proof
@@ -295,7 +293,7 @@ module cq_formal_engine #(
   // Table invariants
   // ==========================================================================
 
-  wire settled = (obs_state == ST_LIST) || (obs_state == ST_FENTRY) || (obs_state == ST_PEEL);
+  wire settled = (obs_state == ST_SCAN) || (obs_state == ST_PEEL);
   wire [DEFECT_W-1:0] write_parent = obs_cl_wdata[CL_PARENT+:DEFECT_W];
 
   always @(posedge clk) begin : b_checks
@@ -350,7 +348,7 @@ module cq_formal_engine #(
 
   always @(posedge clk) begin
     if (rst_n && started) begin
-      cover (obs_state == ST_LIST && obs_def_count == 3);
+      cover (obs_state == ST_SCAN && obs_def_count == 3);
       cover (obs_state == ST_LOAD && node_write && node_known == {NUM_NODES{1'b1}});
     end
   end

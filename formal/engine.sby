@@ -22,13 +22,13 @@ cover: smtbmc yices
 # Windows are limited to three rounds and three defects, and the peeler has
 # free outputs, so that depth 48 fits the time budget. Depth 48 covers the
 # tag pass after reset, the first load and its first list scan.
-verilog: read_verilog -defer -formal -sv -I. cq_ram_1rw.v cq_ram_1r1w.v cq_stab_rom.v cq_edge_support.v cq_formal_peeler_free.sv cq_uf_merge.v cq_engine_tables.v cq_cluster_engine.v cq_formal_engine.sv
+verilog: read_verilog -defer -formal -sv -I. cq_ram_1rw.v cq_ram_1r1w.v cq_stab_rom.v cq_edge_support.v cq_formal_peeler_free.sv cq_uf_merge.v cq_engine_scrub.v cq_engine_scan.v cq_engine_fusion.v cq_engine_tables.v cq_cluster_engine.v cq_formal_engine.sv
 verilog: hierarchy -top cq_formal_engine -chparam D 3 -chparam CHECK_TYPE 0 -chparam MAX_DEFECTS 8 -chparam RING_SLOTS 4 -chparam PROOF_ROUNDS 3 -chparam PROOF_DEFECTS 3
-slang: read_slang -I. --top cq_formal_engine -G D=3 -G CHECK_TYPE=0 -G MAX_DEFECTS=8 -G RING_SLOTS=4 -G PROOF_ROUNDS=3 -G PROOF_DEFECTS=3 cq_ram_1rw.v cq_ram_1r1w.v cq_stab_rom.v cq_edge_support.v cq_formal_peeler_free.sv cq_uf_merge.v cq_engine_tables.v cq_cluster_engine.v cq_formal_engine.sv
+slang: read_slang -I. --top cq_formal_engine -G D=3 -G CHECK_TYPE=0 -G MAX_DEFECTS=8 -G RING_SLOTS=4 -G PROOF_ROUNDS=3 -G PROOF_DEFECTS=3 cq_ram_1rw.v cq_ram_1r1w.v cq_stab_rom.v cq_edge_support.v cq_formal_peeler_free.sv cq_uf_merge.v cq_engine_scrub.v cq_engine_scan.v cq_engine_fusion.v cq_engine_tables.v cq_cluster_engine.v cq_formal_engine.sv
 prep -top cq_formal_engine
 flatten
 delete -port cq_formal_engine/obs_*
-connect -set obs_state dut.state
+connect -set obs_state dut.state_reg
 connect -set obs_cur_tag dut.cur_tag
 connect -set obs_def_count dut.def_count
 connect -set obs_cl_en dut.cl_en
@@ -55,6 +55,9 @@ cq_formal_engine.sv
 ../rtl/cq_edge_support.v
 cq_formal_peeler_free.sv
 ../rtl/cq_uf_merge.v
+../rtl/cq_engine_scrub.v
+../rtl/cq_engine_scan.v
+../rtl/cq_engine_fusion.v
 ../rtl/cq_engine_tables.v
 ../rtl/cq_cluster_engine.v
 ../rtl/cq_defs.vh
