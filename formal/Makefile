@@ -21,6 +21,7 @@ PROOF_TIME ?= 420
 TASKS  := dispatcher:bmc dispatcher:cover \
           engine:bmc engine:cover \
           union:prove union:cover \
+          slots:prove slots:cover \
           reorder:prove reorder:cover
 PROOFS := $(foreach t,$(TASKS),$(t) $(word 1,$(subst :, ,$(t))):slang_$(word 2,$(subst :, ,$(t))))
 
