@@ -38,9 +38,8 @@ module cq_formal_props_engine #(
   localparam [4:0] ST_INIT = 5'd0;
   localparam [4:0] ST_IDLE = 5'd1;
   localparam [4:0] ST_LOAD = 5'd4;
-  localparam [4:0] ST_LIST = 5'd5;
-  localparam [4:0] ST_FENTRY = 5'd12;
-  localparam [4:0] ST_PEEL = 5'd22;
+  localparam [4:0] ST_SCAN = 5'd5;
+  localparam [4:0] ST_PEEL = 5'd7;
 
   // verilog_format: off
   input logic                    clk;
@@ -84,6 +83,13 @@ module cq_formal_props_engine #(
   assert property (disable iff (!rst_n)
     cl_write && state != ST_LOAD |-> 32'(cl_addr) < 32'(def_count) &&
       32'(write_parent) < 32'(def_count));
+
+  // node pointers name loaded defects
+  a_node_pointer :
+  assert property (disable iff (!rst_n)
+    node_write && node_wdata[DEFECT_W+:TAG_W] == cur_tag |->
+      (state == ST_LOAD ? 32'(node_wdata[DEFECT_W-1:0]) == 32'(def_count) :
+                          32'(node_wdata[DEFECT_W-1:0]) < 32'(def_count)));
 
   // ==========================================================================
   // Generation tags
@@ -142,9 +148,13 @@ module cq_formal_props_engine #(
     logic [   DEFECT_W-1:0] shadow_parent [MAX_DEFECTS];
     logic [   DCOUNT_W-1:0] shadow_size   [MAX_DEFECTS];
     logic [MAX_DEFECTS-1:0] shadow_parity;
+    logic [MAX_DEFECTS-1:0] shadow_boundary;
     logic [   DEFECT_W-1:0] root_of       [MAX_DEFECTS];
+    logic [   DCOUNT_W-1:0] depth_of      [MAX_DEFECTS];
     logic [   DCOUNT_W-1:0] members       [MAX_DEFECTS];
+    logic [MAX_DEFECTS-1:0] bound_any;
     logic                   roots_ok;
+    logic                   depth_ok;
     logic                   counts_ok;
     logic                   settled;
 
@@ -153,32 +163,51 @@ module cq_formal_props_engine #(
         shadow_parent[cl_addr] <= write_parent;
         shadow_size[cl_addr]   <= cl_wdata[CL_SIZE+:DCOUNT_W];
         shadow_parity[cl_addr] <= cl_wdata[CL_PARITY];
+        shadow_boundary[cl_addr] <= cl_wdata[CL_BOUNDARY];
       end
     end
 
-    assign settled = (state == ST_LIST) || (state == ST_FENTRY) || (state == ST_PEEL);
+    // Fusion is checked by the proof at every step, so simulation checks
+    // the tables during the scan of each growth round and while peeling.
+    assign settled = (state == ST_SCAN) || (state == ST_PEEL);
 
     always_comb begin
       roots_ok  = 1'b1;
+      depth_ok  = 1'b1;
       counts_ok = 1'b1;
+      bound_any = '0;
       for (int defect = 0; defect < MAX_DEFECTS; defect++) begin
-        root_of[defect] = DEFECT_W'(defect);
-        members[defect] = '0;
+        root_of[defect]  = DEFECT_W'(defect);
+        depth_of[defect] = '0;
+        members[defect]  = '0;
       end
       if (state != ST_INIT && state != ST_IDLE && state != ST_LOAD) begin
         for (int defect = 0; defect < MAX_DEFECTS; defect++) begin
           if (32'(defect) < 32'(def_count)) begin
-            for (int step = 0; step < MAX_DEFECTS; step++)
-            root_of[defect] = shadow_parent[root_of[defect]];
+            for (int step = 0; step < MAX_DEFECTS; step++) begin
+              if (shadow_parent[root_of[defect]] != root_of[defect]) begin
+                root_of[defect]  = shadow_parent[root_of[defect]];
+                depth_of[defect] = depth_of[defect] + 1'b1;
+              end
+            end
             if (32'(root_of[defect]) >= 32'(def_count) ||
                 shadow_parent[root_of[defect]] != root_of[defect])
               roots_ok = 1'b0;
-            else members[root_of[defect]] = members[root_of[defect]] + 1'b1;
+            else begin
+              members[root_of[defect]]   = members[root_of[defect]] + 1'b1;
+              bound_any[root_of[defect]] = bound_any[root_of[defect]] | shadow_boundary[defect];
+            end
           end
+        end
+        // a chain is shorter than its cluster has members
+        for (int defect = 0; defect < MAX_DEFECTS; defect++) begin
+          if (32'(defect) < 32'(def_count) && depth_of[defect] >= shadow_size[root_of[defect]])
+            depth_ok = 1'b0;
         end
         for (int root = 0; root < MAX_DEFECTS; root++) begin
           if (32'(root) < 32'(def_count) && shadow_parent[root] == DEFECT_W'(root) &&
-              (shadow_size[root] != members[root] || shadow_parity[root] != members[root][0]))
+              (shadow_size[root] != members[root] || shadow_parity[root] != members[root][0] ||
+               shadow_boundary[root] != bound_any[root]))
             counts_ok = 1'b0;
         end
       end
@@ -189,6 +218,9 @@ module cq_formal_props_engine #(
 
     a_root_counts :
     assert property (disable iff (!rst_n) settled |-> counts_ok);
+
+    a_chain_depth :
+    assert property (disable iff (!rst_n) settled |-> depth_ok);
   end
 
 endmodule
