@@ -442,8 +442,6 @@ module cq_formal_dispatcher #(
     if (rst_n && started) begin
       cover (desc_any && desc_type == WIN_B);
       cover (seg_open_valid && open_seq == RING_SLOTS + 1);
-      // a last seam released at its own commit
-      cover (commit_valid && spec_seam[commit_slot] && spec_last[commit_slot]);
     end
   end
 

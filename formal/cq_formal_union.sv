@@ -191,10 +191,13 @@ module cq_formal_union #(
   // Table views
   // ==========================================================================
 
+  // The window fields are arguments, because the slang front end did not
+  // build a function that reads module signals the same way.
   function node_ok;
     input [NODE_W-1:0] node;
+    input [WROUND_W-1:0] limit;
     begin
-      node_ok = (node[NODE_W-1:STAB_W] < rounds) && (node[STAB_W-1:0] < NUM_STABS);
+      node_ok = (node[NODE_W-1:STAB_W] < limit) && (node[STAB_W-1:0] < NUM_STABS);
     end
   endfunction
 
@@ -207,10 +210,12 @@ module cq_formal_union #(
 
   function entry_ok;
     input [FUSION_W-1:0] entry;
+    input [WROUND_W-1:0] limit;
+    input [DCOUNT_W-1:0] count;
     begin
-      entry_ok = (entry[DEFECT_W-1:0] < def_count)
+      entry_ok = (entry[DEFECT_W-1:0] < count)
           && (entry[DEFECT_W+:NUM_DIRS] != {NUM_DIRS{1'b0}})
-          && node_ok(entry[DEFECT_W+NUM_DIRS+:NODE_W]);
+          && node_ok(entry[DEFECT_W+NUM_DIRS+:NODE_W], limit);
     end
   endfunction
 
@@ -241,21 +246,23 @@ module cq_formal_union #(
     for (node = 0; node < NUM_NODES; node = node + 1) begin
       node_bad[node] = (node_table[node][DEFECT_W+:TAG_W] == cur_tag)
           && (node_table[node][DEFECT_W-1:0] >= def_count);
-      fusion_ok[node] = entry_ok(fusion_flat[node*FUSION_W+:FUSION_W]);
+      fusion_ok[node] = entry_ok(fusion_flat[node*FUSION_W+:FUSION_W], rounds, def_count);
     end
   end
 
   function [DEFECT_W-1:0] parent_of;
+    input [MAX_DEFECTS*DEFECT_W-1:0] parents;
     input [DEFECT_W-1:0] defect;
     begin
-      parent_of = parent[defect*DEFECT_W+:DEFECT_W];
+      parent_of = parents[defect*DEFECT_W+:DEFECT_W];
     end
   endfunction
 
   function [DCOUNT_W-1:0] size_of;
+    input [MAX_DEFECTS*DCOUNT_W-1:0] sizes;
     input [DEFECT_W-1:0] defect;
     begin
-      size_of = size[defect*DCOUNT_W+:DCOUNT_W];
+      size_of = sizes[defect*DCOUNT_W+:DCOUNT_W];
     end
   endfunction
 
@@ -284,8 +291,8 @@ module cq_formal_union #(
       cursor = defect;
       depth  = {DEPTH_W{1'b0}};
       for (step = 0; step < STEPS; step = step + 1) begin
-        if (parent_of(cursor) != cursor) begin
-          cursor = parent_of(cursor);
+        if (parent_of(parent, cursor) != cursor) begin
+          cursor = parent_of(parent, cursor);
           depth  = depth + 1'b1;
         end
       end
@@ -312,11 +319,11 @@ module cq_formal_union #(
     for (defect = 0; defect < MAX_DEFECTS; defect = defect + 1) begin
       top = root_of[defect*DEFECT_W+:DEFECT_W];
       if (loaded[defect]) begin
-        if (parent_of(defect) >= def_count) chains_ok = 1'b0;
-        if (parent_of(top) != top) chains_ok = 1'b0;
-        if (depth_of[defect*DEPTH_W+:DEPTH_W] >= size_of(top)) chains_ok = 1'b0;
-        if (parent_of(defect) == defect) begin
-          if (size_of(defect) != members[defect*DCOUNT_W+:DCOUNT_W]) roots_ok = 1'b0;
+        if (parent_of(parent, defect) >= def_count) chains_ok = 1'b0;
+        if (parent_of(parent, top) != top) chains_ok = 1'b0;
+        if (depth_of[defect*DEPTH_W+:DEPTH_W] >= size_of(size, top)) chains_ok = 1'b0;
+        if (parent_of(parent, defect) == defect) begin
+          if (size_of(size, defect) != members[defect*DCOUNT_W+:DCOUNT_W]) roots_ok = 1'b0;
           if (parity[defect] != members[defect*DCOUNT_W]) roots_ok = 1'b0;
           if (boundary[defect] != bound_any[defect]) roots_ok = 1'b0;
         end
@@ -334,13 +341,13 @@ module cq_formal_union #(
   // Register invariants of each state
   // ==========================================================================
 
-  wire is_root_a = (obs_root_a < def_count) && (parent_of(obs_root_a) == obs_root_a);
-  wire is_root_b = (obs_root_b < def_count) && (parent_of(obs_root_b) == obs_root_b);
+  wire is_root_a = (obs_root_a < def_count) && (parent_of(parent, obs_root_a) == obs_root_a);
+  wire is_root_b = (obs_root_b < def_count) && (parent_of(parent, obs_root_b) == obs_root_b);
   wire entry_a_ok = is_root_a && (obs_entry_a == cl_table[obs_root_a]);
   wire entry_b_ok = is_root_b && (obs_entry_b == cl_table[obs_root_b]);
   wire walk_ok = (obs_walk < def_count) && (cl_rdata == cl_table[obs_walk]);
-  wire edge_ok = (obs_fu_hint < def_count) && node_ok(obs_fu_node)
-      && (obs_fu_bnd || node_ok(obs_fu_other));
+  wire edge_ok = (obs_fu_hint < def_count) && node_ok(obs_fu_node, rounds)
+      && (obs_fu_bnd || node_ok(obs_fu_other, rounds));
   wire meet_ok = edge_ok && !obs_fu_bnd && entry_a_ok;
   wire [DEFECT_W-1:0] other_root = (obs_loser == obs_root_a) ? obs_root_b : obs_root_a;
   wire [CL_W-1:0] loser_entry = (obs_loser == obs_root_a) ? obs_entry_a : obs_entry_b;
@@ -349,10 +356,10 @@ module cq_formal_union #(
   always @(*) begin
     case (obs_state)
       FU_NEXT:   state_ok = 1'b1;
-      FU_ENTRY:  state_ok = entry_ok(fl_rdata);
+      FU_ENTRY:  state_ok = entry_ok(fl_rdata, rounds, def_count);
       FU_DIR:
       state_ok = (obs_fu_mask != {NUM_DIRS{1'b0}}) && (obs_fu_hint < def_count)
-          && node_ok(obs_fu_node);
+          && node_ok(obs_fu_node, rounds);
       FU_ROOT_A: state_ok = edge_ok && walk_ok;
       FU_MEET:   state_ok = meet_ok && (node_rdata == node_table[flat_addr(obs_fu_other)]);
       FU_JOIN:   state_ok = meet_ok;
@@ -370,7 +377,7 @@ module cq_formal_union #(
   end
 
   // an entry read ahead waits in the read register
-  wire ahead_ok = !obs_pre_entry || (obs_state == FU_NEXT) || entry_ok(fl_rdata);
+  wire ahead_ok = !obs_pre_entry || (obs_state == FU_NEXT) || entry_ok(fl_rdata, rounds, def_count);
   wire index_ok = (obs_fu_idx <= fusion_len);
 
   // ==========================================================================
@@ -427,7 +434,7 @@ module cq_formal_union #(
     assume (obs_state != FU_IDLE);
 
     // an edge that is not a boundary edge ends at a node of the window
-    if (obs_state == FU_DIR && !obs_pick_bnd) assume (node_ok(obs_pick_other));
+    if (obs_state == FU_DIR && !obs_pick_bnd) assume (node_ok(obs_pick_other, rounds));
   end
 
   // ==========================================================================
