@@ -69,7 +69,12 @@ $(BUILD)/$(call proof_name,$(1)).result:
 	@name=$(call proof_name,$(1)); file=$(call proof_file,$(1)); task=$(call proof_task,$(1)); \
 	mode=$$$${task#slang_}; \
 	depth=$$$$(sed -n "s/^$$$$mode: depth //p" $(FORMAL_DIR)/$$$$file.sby); \
-	bound=$$$$(test -n "$$$$depth" && echo "depth $$$$depth" || echo "unbounded"); \
+	kind=$$$$(sed -n "s/^$$$$mode: mode //p" $(FORMAL_DIR)/$$$$file.sby); \
+	if [ "$$$$kind" = prove ]; then \
+	  bound=$$$$(test -n "$$$$depth" && echo "unbounded, induction depth $$$$depth" || echo "unbounded"); \
+	else \
+	  bound=$$$$(test -n "$$$$depth" && echo "depth $$$$depth" || echo "depth unset"); \
+	fi; \
 	if ! command -v $(SBY) >/dev/null 2>&1; then \
 	  echo "FAIL $$$$name: $(SBY) is not on PATH" > $$@; exit 0; \
 	fi; \
