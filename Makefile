@@ -74,7 +74,7 @@ define require_macros
 	$(call require_files,$(ASAP7_MACRO_LIBS))
 endef
 
-.PHONY: ci tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal coverage mutants elab synth clean help \
+.PHONY: ci tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal equiv coverage mutants elab synth clean help \
         pnr pnr-unit gate gate-smoke gate-reset \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7
@@ -88,6 +88,7 @@ help:
 	@echo "make pnr    layout and equivalence of the stable units (UNIT=NAME for one)"
 	@echo "make gate   decoder netlist: smoke test and reset from unknown state"
 	@echo "make formal    SymbiYosys proofs at D=3"
+	@echo "make equiv     equivalence of synthesized units with their RTL"
 	@echo "make coverage  line and branch coverage of the RTL"
 	@echo "make mutants   the mutant table against its tests"
 	@echo "make ci        lint, test, elab, formal, coverage and mutants"
@@ -226,6 +227,10 @@ model-test:
 formal:
 	$(call require_files,formal/Makefile)
 	$(MAKE) -C formal -j3 formal
+
+equiv:
+	$(call require_files,formal/Makefile)
+	$(MAKE) -C formal equiv
 
 coverage:
 	$(call require_files,dv/coverage/Makefile)
