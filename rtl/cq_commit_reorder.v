@@ -11,10 +11,10 @@ module cq_commit_reorder #(
     parameter integer RING_SLOTS  = 8,
 
     // port widths, as in cq_defs.vh
-    localparam integer NUM_QUBITS = D * D,
-    localparam integer SEQ_W      = 16,
-    localparam integer SEGIDX_W   = 16,
-    localparam integer REASON_W   = 5
+    parameter integer NUM_QUBITS = D * D,
+    parameter integer SEQ_W      = 16,
+    parameter integer SEGIDX_W   = 16,
+    parameter integer REASON_W   = 5
 ) (
     input clk,
     input rst_n,
