@@ -28,6 +28,9 @@ RAM_MODELS = {"cq_ram_1rw.v", "cq_ram_1r1w.v"}
 # Units inside the engine slice are run against its own testbench.
 ENGINE_UNITS = {
     "cq_cluster_engine",
+    "cq_engine_scrub",
+    "cq_engine_scan",
+    "cq_engine_fusion",
     "cq_engine_tables",
     "cq_edge_support",
     "cq_stab_rom",
@@ -614,11 +617,15 @@ def main():
     parser.add_argument("--table", default=TABLE)
     parser.add_argument("--add", action="store_true", help="append to an existing table")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    parser.add_argument("--units", default="", help="comma separated units to draw from, all when empty")
     args = parser.parse_args()
+    only_units = {name for name in args.units.split(",") if name}
 
     # Units
     units = sorted(
-        name for name in os.listdir(os.path.join(ROOT, "rtl")) if name.endswith(".v") and name not in RAM_MODELS
+        name
+        for name in os.listdir(os.path.join(ROOT, "rtl"))
+        if name.endswith(".v") and name not in RAM_MODELS and (not only_units or name[:-2] in only_units)
     )
     candidates = []
     for name in units:
@@ -704,11 +711,12 @@ def main():
         )
         next_id += 1
 
-    note = "# draw %d: dv/mutants/draw.py --seed %s --count %d%s" % (
+    note = "# draw %d: dv/mutants/draw.py --seed %s --count %d%s%s" % (
         draw_number,
         args.seed,
         args.count,
         " --add" if existing else "",
+        " --units " + ",".join(sorted(only_units)) if only_units else "",
     )
     if existing:
         with open(args.table, "a") as handle:
