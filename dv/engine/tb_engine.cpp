@@ -753,7 +753,8 @@ bool test_limits(const Options& options) {
   return finish_test(bench, "limits", 0.8);
 }
 
-// More than 256 windows on one engine, with dense windows ahead of tag reuse (DR-04, DR-05)
+// More than 256 windows on one engine, with dense windows ahead of tag reuse and
+// undecoded windows in between (DR-04, DR-05, RV-01)
 bool test_tags(const Options& options) {
   uint64_t seed = seed_of(options, 17);
   EngineBench bench(options, seed);
@@ -786,7 +787,13 @@ bool test_tags(const Options& options) {
         defects.push_back({node / stabs, node % stabs});
       }
       sort_unique(defects);
-      bench.add("sweep", desc, defects);
+      // Undecoded windows in between take no tag and run no scrub (RV-01)
+      if (n % 7 == 3) {
+        desc.reason_in = desc.is_b ? cq::R_NEIGHBOUR : cq::R_BANK;
+        bench.add("sent with a reason", desc, defects);
+      } else {
+        bench.add("sweep", desc, defects);
+      }
     }
   }
   return finish_test(bench, "tags", 0.9);
