@@ -7,7 +7,9 @@ Cunningham-QEC Design Review Record
 
 The plan of the decoder was reviewed before design work by readers who had
 no part in it and worked concrete cases through it. A second review of the
-plan later added the cases R2-1 to R2-3. Every case that held is listed
+plan later added the cases R2-1 to R2-3, and a third review of the RAM map
+and the access schedule of the engine slice (specification 7.7 to 7.9)
+added RV-01 to RV-11. Every case that held is listed
 below with its fix and the test or run that covers it. A name in the last
 column is a test of ``make test`` (top level unless marked engine or model)
 or the make target given.
@@ -123,3 +125,73 @@ The cases of the second review are listed in the following table.
      - A fusion list of 2,048 edges overflowed on a valid window of 342 isolated defects.
      - The fusion list holds one entry per frontier node and growth round and is as deep as the node table, so it cannot overflow.
      - engine ``isolated_many``
+
+The cases of the review of the RAM map and access schedule are listed in
+the following table. The reviewer had the requirements and the new sections
+of the specification only, and worked each case by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 34 34 16
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - RV-01
+     - high
+     - A window sent with reasons took a tag but ran no scrub slice, so after 254 descriptors a tag came back before the scrub reached an entry written under it, which then read as current.
+     - Only a window that loads takes a tag and advances the scrub slice (specification 8). The engine checker asserts that the tag advances only into a scrub that runs its whole slice.
+     - engine ``tags`` (600 windows, one in seven sent with a reason)
+   * - RV-02
+     - medium
+     - The one-port macros drive read data only in the cycle after a read, so a read, a write and a later use of the data gave the wrong word in the netlist only.
+     - The ASAP7 RAM views capture the read data after every read (specification 7.6), and the engine and peeler schedules use or capture every read in the next cycle (7.8, 7.9).
+     - ``ram_views``, ``make gate``
+   * - RV-03
+     - medium
+     - The platform's macro models OR a write into the old word and one of them has the pins of another macro, so the netlist test could not run on them.
+     - The project's own macro models in ``dv/models`` have the Liberty pins, a plain write and read data valid for one cycle.
+     - ``ram_views``, ``make gate``
+   * - RV-04
+     - low
+     - The cycle budget still assumed one frontier node per cycle, and at ``Ws = 1``, ``Wt = 4`` the worst A window alone could exceed the chain budget.
+     - Section 9 gives the per-window bounds of the new schedule and claims the throughput target at ``Ws = Wt = 2``.
+     - ``make perf-throughput``
+   * - RV-05
+     - high
+     - A seen bit that nothing cleared made the scan skip an isolated defect in its second growth round, so the peeler met an odd cluster.
+     - Two seen bits, one per round parity, and a union clears both (specification 7.8).
+     - engine ``random``, ``isolated_many``
+   * - RV-06
+     - medium
+     - The two-cycle scan step and the new fusion steps could push the A_k plus B_(k-1) chain from 11,425 cycles towards the 30,000-cycle budget.
+     - The chain was measured on the new RTL (17,658 cycles). The per-window bounds of section 9 taken at their maxima exceed the budget, so the claim rests on the measured run.
+     - ``make perf-throughput``, engine ``budget``
+   * - RV-07
+     - low
+     - A window of 1,800 defects overwrote cluster entry 0 and was still grown.
+     - Load stops writing at ``MAX_DEFECTS`` and the window goes to its result without growth or peeling.
+     - ``defect_limit``, engine ``limits``
+   * - RV-08
+     - high
+     - The visited test of a later defect ran beside the search, so a defect of an even cluster started a second tree before the search reached it, and both roots stayed marked.
+     - A defect that is not its own root is tested only when the search is empty, and an own root only when no open tree has it as root (specification 7.9). The peeler checker asserts one tree per cluster root.
+     - peeler checker ``a_tree_root_once`` in every engine and top-level test
+   * - RV-09
+     - medium
+     - A new node could take a free local-queue slot ahead of nodes waiting in the link table, so a later node got another parent than in the model.
+     - A pushed node enters the local queue only when the link backlog is empty (specification 7.9). The peeler checker asserts expansion in visit order.
+     - peeler checker ``a_expand_in_visit_order``
+   * - RV-10
+     - high
+     - An own root was tested while the parent walk of the previous defect was still finding that it belongs to the same cluster, which gave two trees in one cluster.
+     - No test issues while a parent walk runs or a seed waits (specification 7.9).
+     - peeler checker ``a_tree_root_once``
+   * - RV-11
+     - low
+     - Read literally, an own root whose cluster touched the boundary started its tree at its own node with no parent edge.
+     - Such a root takes the seed of its lowest boundary edge, as every boundary cluster does (specification 5.1, 7.9).
+     - engine ``random``, ``shapes``; no directed test
+
