@@ -7,9 +7,13 @@
 #include <cstdio>
 #include <sstream>
 
-#include "Vcq_decoder__Dpi.h"
 #include "bits.h"
 #include "cq_regs.h"
+
+// The netlist build has no bound checkers and so no DPI header.
+#if __has_include("Vcq_decoder__Dpi.h")
+#include "Vcq_decoder__Dpi.h"
+#endif
 
 namespace {
 
