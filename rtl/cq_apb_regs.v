@@ -223,6 +223,28 @@ module cq_apb_regs #(
     end
   end
 
+  // Counted events are registered first, because the commit events arrive
+  // late in the cycle from the frame output. An event in the cycle of a
+  // counter clear is dropped here, as it was before the register.
+  reg               ev_commit_reg;
+  reg               ev_commit_invalid_reg;
+  reg               ev_stall_reg;
+  reg [EVENT_W-1:0] overflow_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || wr_cnt_clear) begin
+      ev_commit_reg         <= 1'b0;
+      ev_commit_invalid_reg <= 1'b0;
+      ev_stall_reg          <= 1'b0;
+      overflow_count_reg    <= {EVENT_W{1'b0}};
+    end else begin
+      ev_commit_reg         <= ev_commit;
+      ev_commit_invalid_reg <= ev_commit_invalid;
+      ev_stall_reg          <= ev_stall;
+      overflow_count_reg    <= overflow_count;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cnt_segments_reg <= {DATA_W{1'b0}};
@@ -237,10 +259,10 @@ module cq_apb_regs #(
       cnt_stall_reg    <= {DATA_W{1'b0}};
       peak_waiting_reg <= {WAITING_W{1'b0}};
     end else begin
-      cnt_segments_reg <= cnt_segments_reg + {{(DATA_W - 1) {1'b0}}, ev_commit};
-      cnt_invalid_reg  <= cnt_invalid_reg + {{(DATA_W - 1) {1'b0}}, ev_commit_invalid};
-      cnt_overflow_reg <= cnt_overflow_reg + {{(DATA_W - EVENT_W) {1'b0}}, overflow_count};
-      cnt_stall_reg    <= cnt_stall_reg + {{(DATA_W - 1) {1'b0}}, ev_stall};
+      cnt_segments_reg <= cnt_segments_reg + {{(DATA_W - 1) {1'b0}}, ev_commit_reg};
+      cnt_invalid_reg  <= cnt_invalid_reg + {{(DATA_W - 1) {1'b0}}, ev_commit_invalid_reg};
+      cnt_overflow_reg <= cnt_overflow_reg + {{(DATA_W - EVENT_W) {1'b0}}, overflow_count_reg};
+      cnt_stall_reg    <= cnt_stall_reg + {{(DATA_W - 1) {1'b0}}, ev_stall_reg};
       if (windows_waiting > peak_waiting_reg) begin
         peak_waiting_reg <= windows_waiting;
       end
