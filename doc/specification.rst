@@ -610,7 +610,7 @@ Link                  1RW              7,344 x 14             4 fakeram7_2048x39
 Odd lists             2 x 1RW          2 x 2,048 x 10         2 fakeram7_2048x39
 Spatial edge banks    4 x 1RW          4 x 4,131 x 12         12 fakeram7_2048x39
 Temporal edge banks   2 x 1RW          2 x 3,744 x 12         4 fakeram7_2048x39
-Peeler state          1RW              7,344 x 14 or less     at most 8 fakeram7_2048x39
+Peeler state, toggles 2 x 1RW          7,344 x 12, 7,344 x 9  8 fakeram7_2048x39
 Defect store banks    8 x 1R1W         8 x 256 x 52           16 fakeregfile_128x64
 ===================== ================ ====================== ===============================
 
