@@ -317,7 +317,8 @@ PNR_CONFIG    := pnr/config.mk
 PNR_SDC       := pnr/units.sdc
 PNR_CHECK     := pnr/check_layout.py
 PNR_PARAMS    := D=17
-PNR_UNITS     := cq_apb_regs cq_frame_out cq_commit_reorder cq_syn_ingest cq_defect_store
+PNR_UNITS     := cq_apb_regs cq_frame_out cq_commit_reorder cq_syn_ingest cq_defect_store \
+                 cq_dispatcher cq_cluster_engine
 PNR_CORES     ?= 2
 UNIT          ?=
 PNR_RUN_UNITS  = $(or $(UNIT),$(PNR_UNITS))
