@@ -23,6 +23,8 @@ module cq_formal_union #(
     obs_state,
     obs_fu_idx,
     obs_pre_entry,
+    obs_fetch_pending,
+    obs_fetch_data,
     obs_fu_node,
     obs_fu_mask,
     obs_fu_hint,
@@ -60,6 +62,8 @@ module cq_formal_union #(
   input      [FU_W-1:0]        obs_state;
   input      [FCOUNT_W-1:0]    obs_fu_idx;
   input                        obs_pre_entry;
+  input                        obs_fetch_pending;
+  input      [FUSION_W-1:0]    obs_fetch_data;
   input      [NODE_W-1:0]      obs_fu_node;
   input      [NUM_DIRS-1:0]    obs_fu_mask;
   input      [DEFECT_W-1:0]    obs_fu_hint;
@@ -378,6 +382,9 @@ module cq_formal_union #(
 
   // an entry read ahead waits in the read register
   wire ahead_ok = !obs_pre_entry || (obs_state == FU_NEXT) || entry_ok(fl_rdata, rounds, def_count);
+
+  // the prefetch register holds the word that the read register holds
+  wire fetch_ok = obs_fetch_pending || (obs_fetch_data == fl_rdata);
   wire index_ok = (obs_fu_idx <= fusion_len);
 
   // ==========================================================================
@@ -413,6 +420,7 @@ module cq_formal_union #(
       assume (list_ok);
       assume (state_ok);
       assume (ahead_ok);
+      assume (fetch_ok);
       assume (index_ok);
     end
 
@@ -449,6 +457,7 @@ module cq_formal_union #(
       assert (list_ok);
       assert (state_ok);
       assert (ahead_ok);
+      assert (fetch_ok);
       assert (index_ok);
     end
   end

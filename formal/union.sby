@@ -31,6 +31,8 @@ delete -port cq_formal_union/obs_*
 connect -set obs_state dut.state_reg
 connect -set obs_fu_idx dut.fu_idx_reg
 connect -set obs_pre_entry dut.pre_entry_reg
+connect -set obs_fetch_pending dut.fetch_pending_reg
+connect -set obs_fetch_data dut.fetch_data_reg
 connect -set obs_fu_node dut.fu_node_reg
 connect -set obs_fu_mask dut.fu_mask_reg
 connect -set obs_fu_hint dut.fu_hint_reg
