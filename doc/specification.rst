@@ -579,13 +579,15 @@ and ``DEPTH``. Read data appears in the cycle after the read and is held
 until the next read. A 1R1W read of the address written in the same cycle
 returns the old data. Contents are not reset. The ASAP7 views keep this promise with
 a capture register behind the macros, because a macro drives its read data
-only in the cycle after the read.
+only in the cycle after the read. A ``cq_ram_1r1w`` with ``HOLD = 0`` gives
+its read data in the cycle after the read only. The defect store banks use
+it, because the dispatcher's loader registers the word in that cycle.
 
 .. code-block:: verilog
 
    module cq_ram_1rw  #(WIDTH, DEPTH) (input clk, input en, input we,
      input [$clog2(DEPTH)-1:0] addr, input [WIDTH-1:0] wdata, output [WIDTH-1:0] rdata);
-   module cq_ram_1r1w #(WIDTH, DEPTH) (input clk, input re,
+   module cq_ram_1r1w #(WIDTH, DEPTH, HOLD = 1) (input clk, input re,
      input [$clog2(DEPTH)-1:0] raddr, output [WIDTH-1:0] rdata,
      input we, input [$clog2(DEPTH)-1:0] waddr, input [WIDTH-1:0] wdata);
 

@@ -149,9 +149,12 @@ module cq_defect_store #(
 
   generate
     for (slot = 0; slot < RING_SLOTS; slot = slot + 1) begin : g_bank
+      // The loader registers the read word in the cycle after the read, so
+      // the bank needs no read hold.
       cq_ram_1r1w #(
           .WIDTH(WORD_W),
-          .DEPTH(WORDS)
+          .DEPTH(WORDS),
+          .HOLD (0)
       ) u_ram (
           .clk  (clk),
           .re   (rd_valid && rd_slot == slot),

@@ -4,7 +4,10 @@
 
 module cq_ram_1r1w #(
     parameter integer WIDTH = 32,
-    parameter integer DEPTH = 256
+    parameter integer DEPTH = 256,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter integer HOLD  = 1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  wire                     clk,
     input  wire                     re,

@@ -4,7 +4,8 @@
 
 module cq_ram_1r1w #(
     parameter integer WIDTH = 32,
-    parameter integer DEPTH = 256
+    parameter integer DEPTH = 256,
+    parameter integer HOLD  = 1
 ) (
     input  wire                     clk,
     input  wire                     re,
@@ -207,16 +208,21 @@ module cq_ram_1r1w #(
 
       // The macros drive their output only in the cycle after a read, so
       // the word is captured then and held for later cycles, as the
-      // behavioural view does.
-      reg             read_done_reg;
-      reg [WIDTH-1:0] held_reg;
+      // behavioural view does. With HOLD = 0 the reader takes the word in
+      // that cycle and no capture register is built.
+      if (HOLD != 0) begin : g_hold
+        reg             read_done_reg;
+        reg [WIDTH-1:0] held_reg;
 
-      always @(posedge clk) begin
-        read_done_reg <= re;
-        if (read_done_reg) held_reg <= rdata_pad[WIDTH-1:0];
+        always @(posedge clk) begin
+          read_done_reg <= re;
+          if (read_done_reg) held_reg <= rdata_pad[WIDTH-1:0];
+        end
+
+        assign rdata = read_done_reg ? rdata_pad[WIDTH-1:0] : held_reg;
+      end else begin : g_direct
+        assign rdata = rdata_pad[WIDTH-1:0];
       end
-
-      assign rdata = read_done_reg ? rdata_pad[WIDTH-1:0] : held_reg;
 
     end
   endgenerate
