@@ -7,6 +7,10 @@ overlapping windows on four engines at 400 MHz, and sends in-order
 Pauli-frame corrections, one 289-bit frame delta and a status word per
 segment, on a 32-bit AXI4-Stream output. It is configured over APB.
 
+This is release 1.0. `make pnr` lays out every unit at 400 MHz with no
+negative slack at either corner, and the known issues below hold no data
+corruption or hang.
+
 ```
  s_syn ─► ingest ─► defect store ─► dispatcher ─► engine 0..3 ─► commit reorder ─► frame out ─► m_frame
           (XOR,      (8 segment      (slots,       (cluster engine   (8 slots)          │
@@ -32,6 +36,9 @@ segment, on a 32-bit AXI4-Stream output. It is configured over APB.
 - Overflow, segment-bank overflow, protocol and internal errors mark the
   affected segments invalid, clipped to the experiment, and never drop a
   frame.
+- Every table of more than 4,096 bits on the ASAP7 platform's macros: 41
+  one-port macros per engine slice and 180 in the decoder, with an access
+  schedule that gives each one-port table one access per cycle.
 - Parameters for the code distance (`D`), the check type (`CHECK_TYPE`, Z
   or X), the engine count, the defect limit and the ring depth.
 
@@ -40,7 +47,8 @@ segment, on a 32-bit AXI4-Stream output. It is configured over APB.
 | Document | Contents |
 |---|---|
 | `doc/interface.rst` | ports, stream and frame formats, registers, reset |
-| `doc/specification.rst` | geometry, windows, growth, peeling, slots, unit interfaces, cycle budget |
+| `doc/specification.rst` | geometry, windows, growth, peeling, slots, unit interfaces, RAM map and access schedule, cycle budget |
+| `doc/test_plan.rst` | features, tests and cover points |
 | `doc/design_review.rst` | review findings, fixes and the tests that cover them |
 | `include/cq_regs.h` | register header for software |
 | `tools/README.rst` | tool versions and the tool that runs each step |
@@ -48,22 +56,31 @@ segment, on a 32-bit AXI4-Stream output. It is configured over APB.
 ## Building and testing
 
 The test command is `make ci`, which `.ci/run` calls after installing what
-it needs. It runs the following targets.
+it needs. It runs the first six targets of the following table.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every shipped build (waivers in `lint/`) |
-| `make test` | top-level and engine-slice testbenches (`dv/Makefile`), the model tests (`dv/model`) and the measured targets (`dv/perf`) |
+| `make lint` | Verilator `-Wall` and slang on every shipped build, Verible format and lint of every RTL file, and a Verilog-2005 parse (waivers in `lint/`) |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs at `D = 3` (`formal/`) |
-| `make coverage` | line and branch coverage of the RTL (`dv/coverage`) |
+| `make formal` | SymbiYosys proofs at `D = 3` through both Yosys front ends (`formal/`) |
+| `make coverage` | line and branch coverage of the RTL and the cover points of the test plan (`dv/coverage`) |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs on copies) |
-| `make synth` | full-size synthesis for ASAP7 at the slow corner, outside `make ci` |
+| `make test` | top-level and engine-slice testbenches, the RAM-view test (`dv/Makefile`), the model tests (`dv/model`) and the measured targets (`dv/perf`) |
+| `make synth` | full-size synthesis for ASAP7 at the slow corner, with the macro limits per unit |
+| `make pnr` | layout of each unit at full size, with the report check and equivalence of the routed netlist (`UNIT=NAME` for one unit) |
+| `make gate` | the synthesized decoder: one top-level test bit-exact, and reset from unknown state |
+| `make equiv` | equivalence of the synthesized reorder buffer and edge support with their RTL |
 
 Tests use fixed seeds. The top-level harness checks every segment's frame
 words bit-exact against the reference model, checks zero residual syndrome
 at the end of every experiment, runs the bound SystemVerilog checkers of
 `dv/checkers/` in every build, and starts from random initial state.
+
+The decoder is past 40,000 cells, so `make pnr` lays it out unit by unit at
+`D = 17` from one `pnr/config.mk` and one SDC (`pnr/units.sdc`): the
+register block, the frame output, the reorder buffer, ingest, the defect
+store, the dispatcher and one engine slice (cluster engine with its edge
+support, peeler and macros). The top level only connects these units.
 
 ## Measured results
 
@@ -72,61 +89,98 @@ seeds. Each names the make target that measured it.
 
 | Target (requirements) | Measured | Make target |
 |---|---|---|
-| Throughput at p = q = 1%: 40 segments at one round per 400 cycles, `s_syn_tready` never low, at most two windows waiting | every round accepted 400 cycles after the previous one over 680 rounds (40 segments), 0 stall cycles, at most 2 windows waiting, largest A_k plus B_(k-1) chain 11,425 cycles against a 30,000-cycle budget | `make perf-throughput` |
-| Commit latency at p = q = 0.5%: 99th percentile at most 30,000 cycles | 5,844 cycles over 1,000 segments | `make perf-latency` |
+| Throughput at p = q = 1%: 40 segments at one round per 400 cycles, `s_syn_tready` never low, at most two windows waiting | every round accepted 400 cycles after the previous one over 680 rounds (40 segments), 0 stall cycles, at most 2 windows waiting, largest A_k plus B_(k-1) chain 17,661 cycles against a 30,000-cycle budget | `make perf-throughput` |
+| Commit latency at p = q = 0.5%: 99th percentile at most 30,000 cycles | 9,137 cycles over 1,000 segments | `make perf-latency` |
 | Accuracy at p = q = 2%: windowed failure rate per segment within 1.25 times whole-experiment decoding | Z checks 1.025, X checks 1.005 (4,000 experiments of 6 segments each, 24,000 segments per check type, fixed seeds) | `make model-test` (`accuracy`) |
-| No error of weight 8 or less flips the logical observable | 0 flips over 887 cases of weight 1 to 8 at the top level (default weights 2, 2); 0 flips in the model search, which also covers weights (1,4) and (4,1) up to the weighted bound | `make perf-low-weight`, `make model-test` (`lowweight`) |
-| 100-round burst at 5% on a 1% background | `s_syn_tready` drops, all 24 segments bit-exact with their 11 beats, valid frames resume after the burst | `make perf-burst` |
+| No error of weight 8 or less flips the logical observable | 0 flips over 887 cases of weight 1 to 8 at the top level at each of the weights (2,2), (1,1), (3,3) and (4,4); 0 flips in the model search, which also covers weights (1,4) and (4,1) up to the weighted bound | `make perf-low-weight`, `make model-test` (`lowweight`) |
+| 100-round burst at 5% on a 1% background | `s_syn_tready` drops (13,290 stall cycles), all 24 segments bit-exact with their 11 beats, 7 invalid, valid frames resume after the burst; seed 4 likewise (9,218 stall cycles) | `make perf-burst` |
 | Zero residual syndrome, in-order commit, every defect resolved once | checked on every experiment and window of every test | `make test` |
-| 400 MHz at the ASAP7 slow corner | slack +3 ps by the synthesis layout estimate; -6,354 ps with an ideal clock and unbuffered wires (see known issues); 580,581 um2, 111,577 cells, 1,688 macros | `make synth` |
-| 90% line and branch coverage | 99.7% of lines, 98.1% of branches (27 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`) | `make coverage` |
-| Mutants | 30 mutants: 28 killed, 2 waived with reasons in the table | `make mutants` |
-| Formal proofs at D = 3 | reorder ordering proved unbounded; dispatcher slot rules bounded at 30 cycles; union-find tables bounded at 48 cycles | `make formal` |
+| Engine and peeler cycle budgets of the specification, section 9 | every window of the engine tests within both bounds | `make test` (`engine_d17z_budget`) |
+| 400 MHz at the ASAP7 slow corner | every unit laid out at 2.5 ns with positive setup slack at WC and hold slack at BC (table below); synthesis of the whole decoder meets 2.5 ns by the layout estimate (+34 ps) and 2.35 ns too (+24 ps), and the worst path with an ideal clock and unbuffered wires has +119.9 ps | `make pnr`, `make synth` |
+| RAM on the platform's macros, at most 64 per engine slice and 300 in all | 41 `fakeram7_2048x39` per engine slice, 16 `fakeregfile_128x64` in the defect store, 180 in all; 567,755 um2 and 98,180 cells; no divider or latch | `make synth` |
+| Gate level | the synthesized decoder passes the top-level `smoke` test bit-exact, and from unknown state every control output is known from the last reset cycle on | `make gate` |
+| 90% line and branch coverage | 99.1% of lines, 98.6% of branches (27 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`); 63 of the 65 cover points of the test plan hit, 2 not hit with their reasons | `make coverage` |
+| Mutants | 30 mutants, 15 in control logic: 28 killed, 2 waived with reasons in the table | `make mutants` |
+| Formal proofs at D = 3 | union-find invariants of every fusion step (from any state that meets them), the slot release rules and the reorder ordering proved unbounded; dispatcher rules from reset bounded at 30 cycles and engine tables at 48 cycles; each through both Yosys front ends, with the 4 known failures below | `make formal` |
+
+The layout figures of `make pnr` per unit are given in the next table.
+Slacks are in ps, setup at the slow corner (WC) and hold at the fast
+corner (BC). Every net is routed, the router reports no DRC violation, and
+the equivalence checker proves each routed netlist equal to its RTL.
+
+| Unit | Area um2 | Cells | Macros | Setup WC | Hold BC | Setup BC | Hold WC |
+|---|---|---|---|---|---|---|---|
+| `cq_apb_regs` | 114.6 | 971 | 0 | 473.8 | 14.8 | 723.0 | 11.1 |
+| `cq_frame_out` | 70.7 | 691 | 0 | 771.6 | 10.1 | 868.4 | 38.5 |
+| `cq_commit_reorder` | 1,659.0 | 12,638 | 0 | 567.4 | 20.1 | 762.8 | 52.8 |
+| `cq_syn_ingest` | 476.3 | 3,587 | 0 | 754.3 | 14.5 | 848.1 | 20.9 |
+| `cq_defect_store` | 5,045.4 | 5,453 | 16 | 429.5 | 25.4 | 1,076.7 | 69.4 |
+| `cq_dispatcher` | 2,450.4 | 19,056 | 0 | 703.1 | 9.5 | 1,239.4 | 26.8 |
+| `cq_cluster_engine` (one slice) | 143,264.8 | 41,464 | 41 | 243.5 | 15.6 | 1,030.3 | 30.3 |
 
 ## Known issues
 
 Each item is a missed target, a weakness found by a test or by reasoning,
 or a step not yet built.
 
-- Timing at 400 MHz is met only by the synthesis layout estimate, by 3 ps
-  (`make synth`). With an ideal clock and unbuffered wires the worst
-  negative slack is -6,354 ps, on the path from the peeler's table reads
-  through the edge-support address decode in each engine, and -281 ps in
-  the dispatcher's B-window loader. No layout has been run to confirm
-  either figure.
-- The ASAP7 RAM views build the large 1R1W tables of the engines and the
-  peeler from 1,608 `fakeregfile_128x64` macros, because the platform has
-  no larger 1R1W macro. That is not practical to place. Those tables must
-  move to one-port macros before layout.
-- Place and route, equivalence of the routed netlist, and the gate-level
-  run from X (`make pnr`) are not built.
-- With burst seed 4 of `make perf-burst`, `s_syn_tready` never drops
-  during the 5% burst, although every frame is correct. The test reports
-  it and does not fail for it.
-- With unequal weights (`Ws = 1`, `Wt = 4`) some random errors of weight 6
-  to 8 flip the logical observable, in whole-experiment decoding as well.
-  The weight-8 rule is met and tested at the reset-default weights.
-- After the 5% burst, the first valid A window (close to 1,024 defects)
-  commits 32,000 to 42,000 cycles after its last needed round. The
-  30,000-cycle budget is stated at 1%, where the worst chain is 11,425.
-- The peeler takes about 3.6 cycles per cluster node against the budget
-  of three.
-- The dispatcher and engine proofs of `make formal` are bounded and do not
-  reach a seam release at the next core's commit or a cluster union. Those
-  cases are checked by the bound SVA in simulation only. The proofs read
-  the RTL with Yosys's Verilog front end, because its slang front end
-  builds wrong logic from two files that share loop variables between
-  always blocks.
-- Mutants m30 and m32 are waived by reasoning, not proved equivalent. No
-  test checks the peeler's or the engine's cycle counts.
-- The internal-error reason cannot be caused from the ports, so only its
-  absence is checked.
-- The test `out_of_order` reads internal engine result signals to confirm
-  out-of-order completion.
-- There is no separate test plan with cover points. The bound checkers'
-  five cover properties are all hit.
-- `make ci` took 20 minutes on an 8-core machine, within the 30-minute
-  aim, of which `make test` took about 11 minutes against the 10-minute
-  aim for the first three targets.
+- The synthesis target of +150 ps of worst slack by the layout estimate at
+  2.5 ns is not shown directly. The estimate sizes the logic to the clock,
+  so at 2.5 ns it reports +34 ps, which only says that the clock is met.
+  The same design synthesized for 2.35 ns still meets by the estimate
+  (+24 ps), and the worst path with an ideal clock and unbuffered wires has
+  +119.9 ps at 2.5 ns, in the peeler's walk (`peel_addr_reg` to
+  `rmw_addr_reg`). The routed engine slice has +243.5 ps at the slow
+  corner (`make synth`, `make pnr`). This stays listed after two rounds of
+  path fixes in this design (the peeler and edge-support request
+  registers, then the registered counter events).
+- `make pnr` lays out each unit at full size, but not the assembled
+  decoder. Every unit takes 30% of the period on each side of its ports
+  (750 ps input and output delay), and timing between units is not
+  checked beyond that budget. One extraction corner serves both timing
+  corners, hold is repaired to a 10 ps margin with 20 ps of hold
+  uncertainty, and no separate DRC or LVS deck is run on the GDS.
+- The gate-level run covers the synthesized netlist, not the routed ones,
+  with one top-level test (`smoke`) and the reset from unknown state
+  (`make gate`). The smoke build uses the synthesis tool's own cell models.
+- After the 5% burst, the first valid windows commit up to 48,488 cycles
+  after their last needed round (`make perf-burst`). The 30,000-cycle
+  figure is the requirements' target at 0.5%, where the 99th percentile is
+  9,137 cycles.
+- With unequal weights a minimum-weight decoder can fail on an error of
+  weight 8 or less. Decoder Specification, section 4.3, gives an eight-fault
+  instance at `Ws = 1`, `Wt = 4` that flips the observable in windowed and
+  whole-experiment decoding alike. The weight-8 rule is met and tested at
+  the four equal settings.
+- The cycle bounds of the Decoder Specification, section 9, taken at the
+  maxima of its count table, add up to more than the 30,000-cycle chain
+  budget, so the throughput claim rests on the measured run, not on the
+  bound. In 134 engine-test windows at `D = 17` the RTL made up to 25 more
+  grow requests than the model counts frontier visits, with the same
+  results.
+- Three same-table paths are kept by reasoning: the peeler's walk update
+  (toggle read data through a tag compare into that table's write data),
+  the defect test's tag compare that holds back the next state-table read,
+  and the cluster parent walk (cluster read data as the next cluster
+  address). None runs into another RAM's address.
+- `make formal` lists four known failures. Through the slang front end the
+  union harness does not build (several drivers on the fusion-list input)
+  and the engine harness reaches none of its cover points within 52 steps.
+  The dispatcher proof from reset is bounded at 30 cycles and does not
+  reach a seam released at the next core's commit (33 steps). That release
+  is proved by induction on the slot table from any ring state, but the
+  ring invariants themselves are not proved to hold after reset. Tags are
+  proved only to the bounded depth of the engine proof, and union by size
+  is not proved.
+- Mutants m30 and m32 are waived by reasoning, not proved equivalent.
+- Two cover points of the test plan are not hit, each with its reason in
+  `dv/coverage/cover_reasons.tsv`: the internal-error reason, which cannot
+  be caused from the ports, and a B window one defect past the limit.
+- RV-11 of the design review record has no directed test.
+- The module headers give their derived widths as header parameters,
+  because Verilog-2005 has no local parameter there. They repeat the
+  formulas of `rtl/cq_defs.vh` under other names, and some headers use
+  literal widths for fixed fields. An instance must not override them.
+- `make ci` took 33 minutes on an 8-core machine that was running other
+  jobs at the start, against the 30-minute aim.
 
 Tool versions and the tool that runs each step are in `tools/README.rst`.
