@@ -415,9 +415,11 @@ effect in cycle ``B = A + 1``:
 - every command not presented by ``B`` is discarded, so after ``B``
   ``m_cmd_tvalid`` stays high only while a command presented in ``B`` waits
   to be accepted;
-- every open slot whose trigger was not presented by ``B`` closes in
-  ``B + 1`` as discarded, and later results for its tag are unexpected;
-- slots whose trigger was presented complete normally;
+- every open slot whose trigger was not accepted by the end of ``B`` closes
+  in ``B + 1`` as discarded, and later results for its tag are unexpected
+  (a trigger presented in ``B`` and accepted later still goes out, and its
+  results are dropped);
+- slots whose trigger was accepted complete normally;
 - if the core's experiment is open and its final MEAS has not executed, a
   closing entry follows the last slot allocated and is formed in
   ``max(B + 3, F(last) + 1)``;
