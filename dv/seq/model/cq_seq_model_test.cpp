@@ -1,6 +1,7 @@
 // ============================================================================
 // cq_seq_model_test.cpp : directed programs for the sequencer model
 // ============================================================================
+#include <algorithm>
 #include <cstdio>
 #include <deque>
 #include <functional>
@@ -694,6 +695,150 @@ void test_unexpected() {
   CHECK(b.read(REG_CNT_UNEXPECTED) == 0 && b.model.errors() == ERR_UNEXPECTED, "counter cleared, bit kept");
 }
 
+// ----------------------------------------------------------------------------
+// Slot credit and slip cycles
+// ----------------------------------------------------------------------------
+// The fifth MEAS waits for slot 0, taken at a+162 after the readout of tag 0
+// (trigger a+24, beats a+124 to a+159). Every stall cycle from a+24 on slips.
+// The final MEAS then waits for slot 1, whose beats follow at a+160 to a+195.
+void test_slip() {
+  Bench b;
+  b.latency = 100;
+  std::vector<uint64_t> program = {insn_start(0, false, false), insn_retime(20)};
+  for (int k = 0; k < 5; ++k) program.push_back(insn_meas(0, 7, 1, 2, false));
+  program.push_back(insn_meas(0, 8, 1, 2, true));
+  program.push_back(insn(OP_END));
+  program.push_back(insn(OP_HALT));
+  b.load(program);
+  int64_t a = b.start_run();
+  b.run(500);
+  CHECK(b.commands.size() == 6, "six triggers, got %zu", b.commands.size());
+  if (b.commands.size() == 6) {
+    CHECK(b.commands[4].first_valid == a + 166, "fifth trigger at %lld, want %lld",
+          (long long)b.commands[4].first_valid, (long long)(a + 166));
+    CHECK(b.commands[5].first_valid == a + 202, "final trigger at %lld, want %lld",
+          (long long)b.commands[5].first_valid, (long long)(a + 202));
+  }
+  CHECK(b.model.counters().slip == 139 + 35, "slip cycles %u", b.model.counters().slip);
+  CHECK((b.model.errors() & ERR_SLIP) != 0, "SLIP bit");
+  b.send_segment(0, b.now, 0, false, true, true);
+  b.send_segment(1, b.now, 0, false, true, true);
+  b.run(30);
+  CHECK(b.results.size() == 1 && Result::decode(b.results[0].word).timing, "timing flag");
+}
+
+// ----------------------------------------------------------------------------
+// FIFO credit under decoder backpressure
+// ----------------------------------------------------------------------------
+void test_fifo_credit() {
+  Bench b;
+  b.latency = 2;
+  b.syn_ready = false;
+  b.load({insn_start(0, false, false), insn_retime(20), insn_loop(69), insn_meas(0, 7, 1, 2, false), insn_wait(40),
+          insn(OP_ENDLOOP), insn_meas(0, 8, 1, 2, true), insn(OP_END), insn(OP_HALT)});
+  int64_t a = b.start_run();
+  int64_t release = a + 3500;
+  while (b.now < release - 10) b.cycle();
+  CHECK(b.commands.size() == 63, "63 rounds reserved, got %zu triggers", b.commands.size());
+  CHECK(((b.read(REG_STATUS) >> 16) & 0x7f) == 63 && ((b.read(REG_STATUS) >> 24) & 0x7f) == 63, "FIFOs hold 63");
+  CHECK(b.read(REG_PEAK_FIFO) == (63u | 63u << 8), "peak %x", b.read(REG_PEAK_FIFO));
+  while (b.now < release) b.cycle();
+  b.syn_ready = true;
+  b.run(20);
+  CHECK(b.commands.size() >= 64 && b.commands[63].first_valid == release + 4, "64th trigger at %lld, want %lld",
+        b.commands.size() >= 64 ? (long long)b.commands[63].first_valid : -1LL, (long long)(release + 4));
+  b.run(3000);
+  CHECK(b.syn[0].size() == 71 && b.syn[1].size() == 71 && b.model.counters().rounds == 71, "71 rounds");
+  CHECK(b.model.counters().slip > 0, "the stalled decoder made the core slip");
+}
+
+// ----------------------------------------------------------------------------
+// Experiments in flight and result backpressure
+// ----------------------------------------------------------------------------
+void test_in_flight() {
+  Bench b;
+  std::vector<uint64_t> program;
+  for (int k = 0; k < 6; ++k) {
+    program.push_back(insn_start(0, false, k % 2));
+    program.push_back(insn_meas(10, 8, 1, 2, true));
+    program.push_back(insn(OP_END));
+  }
+  program.push_back(insn(OP_HALT));
+  b.load(program);
+  b.result_ready = false;
+  b.start_run();
+  b.run(2000);
+  CHECK(b.read(REG_EXPERIMENTS) == 4 && b.model.experiments_started() == 4, "four experiments in flight");
+  for (int k = 0; k < 6; ++k) {
+    b.send_segment(0, b.now, 0, false, true, true);
+    b.send_segment(1, b.now, 0, k == 1, true, true);
+  }
+  b.run(2000);
+  CHECK(b.model.results_joined() == 4 && b.results.empty(), "four results joined while held, got %u",
+        b.model.results_joined());
+  CHECK(b.read(REG_EXPERIMENTS) == 6, "joins free the START");
+  b.result_ready = true;
+  b.run(2000);
+  CHECK(b.results.size() == 6 && b.read(REG_EXPERIMENTS) == 6, "all results, got %zu", b.results.size());
+  for (size_t k = 0; k < b.results.size(); ++k) {
+    Result r = Result::decode(b.results[k].word);
+    CHECK(r.experiment == static_cast<int>(k) && r.basis_x == (k % 2 == 1) && r.rounds == 1, "result %zu", k);
+    if (k == 1) CHECK(r.flip_x && r.corrected != r.raw, "X flip corrects basis X");
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Summary queue full
+// ----------------------------------------------------------------------------
+void test_frame_ready() {
+  Bench b;
+  for (int k = 0; k < 5; ++k) b.send_segment(0, 0, 0, false, true, true);
+  // Status words accepted at 10, 21, 32 and 43; the fourth summary is pushed
+  // in 44 and counted from 45
+  int64_t low = -1;
+  while (b.now < 80) {
+    b.cycle();
+    if (!b.last.frame_z_tready && low < 0) low = b.now - 1;
+  }
+  CHECK(low == 45, "s_frame_z_tready low from %lld, want 45", (long long)low);
+  CHECK(b.frames[0].size() == 10 && b.last.frame_x_tready, "fifth segment held after its first word");
+}
+
+// ----------------------------------------------------------------------------
+// Duplicate results
+// ----------------------------------------------------------------------------
+void test_duplicate() {
+  Bench b;
+  b.load({insn_start(0, false, false), insn_meas(10, 8, 1, 2, true), insn(OP_END), insn(OP_HALT)});
+  int64_t a = b.start_run();
+  while (b.now < a + 14 + 30) b.cycle();
+  // Feedline 36 again in the middle of the readout
+  std::pair<int64_t, uint32_t> again{b.now + 10, 0xffu << 8 | 36u << 16};
+  b.beats.insert(std::upper_bound(b.beats.begin(), b.beats.end(), again,
+                                  [](const auto& x, const auto& y) { return x.first < y.first; }),
+                 again);
+  b.run(100);
+  CHECK(b.model.counters().duplicate == 8 && b.model.counters().unexpected == 0, "duplicates %u",
+        b.model.counters().duplicate);
+  CHECK(b.syn[0].size() == 1, "round formed");
+}
+
+// ----------------------------------------------------------------------------
+// Reset keeps the RAMs
+// ----------------------------------------------------------------------------
+void test_reset() {
+  Bench b;
+  b.load({insn_retime(10), insn_play(0, 1, 0, 0), insn(OP_HALT)});
+  b.write(REG_START_PC, 0);
+  b.write(REG_ROUND_TIMEOUT, 7);
+  b.start_run();
+  b.run(30);
+  b.model.reset();
+  b.now = 0;
+  CHECK(b.model.now() == 0 && b.read(REG_ROUND_TIMEOUT) == 1000 && b.read(REG_CNT_COMMANDS) == 0, "registers reset");
+  CHECK(b.model.program_word(1) == insn_play(0, 1, 0, 0) && b.model.map_entry(36).role(0) == ROLE_DATA, "RAMs kept");
+}
+
 }  // namespace
 
 int main() {
@@ -708,7 +853,10 @@ int main() {
       {"branch_bit", test_branch_bit},     {"branch_logical", test_branch_logical},
       {"program_errors", test_program_errors}, {"abort", test_abort},
       {"refused", test_refused},           {"frames", test_frames},
-      {"unexpected", test_unexpected},
+      {"unexpected", test_unexpected},     {"slip", test_slip},
+      {"fifo_credit", test_fifo_credit},   {"in_flight", test_in_flight},
+      {"frame_ready", test_frame_ready},   {"duplicate", test_duplicate},
+      {"reset", test_reset},
   };
   int passed = 0, failed = 0;
   for (const Case& c : cases) {
