@@ -390,7 +390,8 @@ struct Model::State {
   bool logical_known(int type, int segments, int64_t at, bool& value) const;
 
   // Cycle
-  void apb(const Inputs& in, int64_t c);
+  bool apb_accepts(const Inputs& in, int64_t c, bool& run_allowed) const;
+  void apb(const Inputs& in, int64_t c, bool run_allowed);
   void core(int64_t c);
   void execute_queue(const Inputs& in, int64_t c);
   void collect(const Inputs& in, int64_t c);
@@ -617,6 +618,8 @@ bool Model::State::logical_known(int type, int segments, int64_t at, bool& value
   return false;
 }
 
+// The faulting instruction takes no effect, so PC keeps the last instruction
+// that did. PROG_ERROR keeps its value until the next error.
 void Model::State::program_error(int64_t c, int cause) {
   prog_error = static_cast<uint32_t>(pc) | (static_cast<uint32_t>(cause) << 12);
   error_halt = true;
@@ -633,6 +636,7 @@ void Model::State::core(int64_t c) {
   uint64_t w = program[pc];
   int op = static_cast<int>(field(w, 60, 4));
   int offset = static_cast<int>(field(w, 44, 16));
+  // A program that runs past the last word goes on at address 0.
   int next = (pc + 1) % PROG_WORDS;
   int64_t next_cycle = c + 1;
   uint64_t body = put(field(w, 34, 10), 52, 10) | put(field(w, 26, 8), 44, 8) | put(field(w, 18, 8), 36, 8);
@@ -823,7 +827,8 @@ void Model::State::abort(int64_t b, bool error) {
     if (k > 0 || !keep) queue[k].discarded = true;
   flush_remove = b + 1;
 
-  // Slots without an accepted trigger
+  // Slots without an accepted trigger. A slot completed by a beat in b itself
+  // is still open in b and is discarded.
   for (Slot& slot : slots) {
     if (!slot.busy || slot.trigger_accepted || slot.discarded) continue;
     int64_t x = slot.close();
@@ -847,6 +852,7 @@ void Model::State::abort(int64_t b, bool error) {
   }
   in_exp = false;
 
+  // An abort with no experiment open leaves busy clear.
   if (unclosed > 0) busy = true;
   if (trace) std::fprintf(stderr, "%lld abort%s\n", (long long)b, error ? " by program error" : "");
 }
@@ -1049,7 +1055,8 @@ void Model::State::frames(int type, bool valid, uint32_t word, bool last, int64_
     return;
   }
 
-  // Status word
+  // Status word. A segment with fewer than ten data words is not an order
+  // error, because only words past the tenth are named as one.
   uint16_t index = static_cast<uint16_t>(word & 0xffff);
   bool flip = (word >> 16) & 1, seg_valid = (word >> 17) & 1, seg_last = (word >> 18) & 1;
   bool order = t.extra || index != t.expected;
@@ -1194,7 +1201,7 @@ bool Model::State::read(uint32_t address, int64_t c, uint32_t& value) const {
     case REG_PC: value = pc_reg; return true;
     case REG_EXPERIMENTS: value = exp_counter; return true;
     case REG_PROG_ERROR: value = prog_error; return true;
-    case REG_TIME_LO: value = static_cast<uint32_t>(c); return true;
+    case REG_TIME_LO: value = static_cast<uint32_t>(c); return true;  // time of the access cycle
     case REG_TIME_HI: value = time_hi; return true;
     case REG_CNT_CLEAR: return true;
     case REG_CNT_COMMANDS: value = k.commands; return true;
@@ -1240,12 +1247,17 @@ bool Model::State::read(uint32_t address, int64_t c, uint32_t& value) const {
   return false;
 }
 
-void Model::State::apb(const Inputs& in, int64_t c) {
-  if (!(in.psel && in.penable)) return;
+// Decided on the state at the start of the cycle and applied at its end
+bool Model::State::apb_accepts(const Inputs& in, int64_t c, bool& run_allowed) const {
+  run_allowed = !running && !busy;
+  if (!(in.psel && in.penable)) return false;
   uint32_t address = in.paddr & 0xfff;
   uint32_t value;
-  if (!read(address, c, value) || refused(in.pwrite, address, c)) return;
+  return read(address, c, value) && !refused(in.pwrite, address, c);
+}
 
+void Model::State::apb(const Inputs& in, int64_t c, bool run_allowed) {
+  uint32_t address = in.paddr & 0xfff;
   if (!in.pwrite) {
     if (address == REG_TIME_LO) time_hi = static_cast<uint32_t>((static_cast<uint64_t>(c) >> 32) & 0xffff);
     return;
@@ -1261,7 +1273,7 @@ void Model::State::apb(const Inputs& in, int64_t c) {
           abort_at = c + 1;
           abort_error = false;
         }
-      } else if (run && !running && !busy) {
+      } else if (run && run_allowed) {
         running = true;
         error_halt = false;
         pc = static_cast<int>(start_pc);
@@ -1323,6 +1335,7 @@ void Model::State::end_of_cycle(int64_t c) {
     errors |= bits;
     if (counter != C_NONE && !clear_now) ++(counters.*COUNTER_FIELDS[counter]);
   }
+  // A cleared peak reads 0 for one cycle and then the occupancy.
   for (int type : {TYPE_Z, TYPE_X}) {
     uint32_t occupancy = static_cast<uint32_t>(fifo_count(type, c + 1));
     peak[type] = clear_now ? 0 : std::max(peak[type], occupancy);
@@ -1401,7 +1414,9 @@ void Model::step(const Inputs& in) {
   syn_accept[TYPE_Z] = in.syn_z_tready && !s.fifo[TYPE_Z].empty() && s.fifo[TYPE_Z].front().written + 2 <= c;
   bool frame_ready[2] = {s.summary_count(TYPE_Z, c) < SUMMARY_DEPTH, s.summary_count(TYPE_X, c) < SUMMARY_DEPTH};
 
-  s.apb(in, c);
+  bool run_allowed = false;
+  bool access = s.apb_accepts(in, c, run_allowed);
+
   s.core(c);
   s.execute_queue(in, c);
   s.collect(in, c);
@@ -1427,6 +1442,7 @@ void Model::step(const Inputs& in) {
     s.event(c, C_RESULTS, 0);
   }
 
+  if (access) s.apb(in, c, run_allowed);
   s.end_of_cycle(c);
   ++s.now;
 }

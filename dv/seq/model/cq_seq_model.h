@@ -121,7 +121,12 @@ enum ErrorBit : uint32_t {
   ERR_PROGRAM_IRQ = 1u << 9,
 };
 
-// Counters, in register order from CNT_COMMANDS
+// Counters, in register order from CNT_COMMANDS. An event counts at the end
+// of its cycle: an accepted command, a drop in its release cycle, a slip in
+// its stall cycle, a dropped result in the cycle of its beat, an incomplete
+// round in its formation cycle F, a written round in F + 1, a frame error one
+// cycle after its status word. The cycle matters only against CNT_CLEAR and
+// ERRORS writes.
 struct Counters {
   uint32_t commands = 0, late = 0, feedback = 0, cond_false = 0, slip = 0;
   uint32_t unexpected = 0, duplicate = 0, incomplete = 0, rounds = 0;
