@@ -1,0 +1,93 @@
+# ============================================================================
+# Makefile : sequencer top-level testbench
+# ============================================================================
+SEQ_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+ROOT    := $(abspath $(SEQ_DIR)/../..)
+BUILD   ?= $(ROOT)/build/seq
+SHELL   := /bin/bash
+
+# ----------------------------------------------------------------------------
+# Tools and options
+# ----------------------------------------------------------------------------
+VERILATOR ?= verilator
+CXX       ?= g++
+JOBS      ?= 3
+
+# The harness compiles at -O2 for any host, so -march=native is never given.
+CXX_OPT   := -O2
+VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
+             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)"
+RUN_FLAGS := +verilator+rand+reset+2
+
+TEST ?= all
+SEED ?=
+SEED_ARG = $(if $(SEED),+seed=$(SEED))
+EXTRA ?=
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+# Until the file list exists, the sequencer's files are listed by pattern
+RTL_LIST     := $(ROOT)/rtl/cq_sequencer.f
+RTL_FALLBACK := rtl/cq_ram_1rw.v rtl/cq_ram_1r1w.v \
+                $(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/cq_seq_*.v))) rtl/cq_sequencer.v
+RTL_ARGS      = $(if $(wildcard $(RTL_LIST)),-f $(RTL_LIST),+incdir+rtl $(RTL_FALLBACK))
+RTL_FILES     = $(if $(wildcard $(RTL_LIST)), \
+                  $(addprefix $(ROOT)/,$(filter rtl/%.v,$(shell cat $(RTL_LIST)))), \
+                  $(addprefix $(ROOT)/,$(RTL_FALLBACK)))
+
+# Bound checkers of the sequencer, every one of them
+CHECKERS      = $(sort $(wildcard $(SEQ_DIR)/checkers/*.sv))
+
+SEQ_MODEL_SRCS = $(filter-out %_test.cpp %_main.cpp,$(wildcard $(SEQ_DIR)/model/*.cpp))
+SEQ_MODEL_HDRS = $(wildcard $(SEQ_DIR)/model/*.h)
+DEC_MODEL_SRCS := $(ROOT)/dv/model/cq_geometry.cpp $(ROOT)/dv/model/cq_window.cpp $(ROOT)/dv/model/cq_stream.cpp
+DEC_MODEL_HDRS := $(ROOT)/dv/model/cq_model.h
+TB_SRCS       := $(addprefix $(SEQ_DIR)/tb/,seq_agents.cpp seq_bench.cpp seq_devices.cpp seq_tests.cpp)
+TB_HDRS       := $(wildcard $(SEQ_DIR)/tb/*.h)
+
+CXX_INCLUDES  := -I$(SEQ_DIR)/tb -I$(SEQ_DIR)/model -I$(ROOT)/dv/model
+
+RTL_BIN   := $(BUILD)/rtl/Vcq_sequencer
+MODEL_BIN := $(BUILD)/model_only/seq_tb
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+$(RTL_BIN): $(wildcard $(RTL_LIST)) $(RTL_FILES) $(ROOT)/rtl/cq_seq_defs.vh $(CHECKERS) $(TB_SRCS) $(TB_HDRS) \
+            $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MODEL_SRCS) $(DEC_MODEL_HDRS)
+	@mkdir -p $(BUILD)/rtl
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --top-module cq_sequencer --Mdir $(BUILD)/rtl \
+	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SEQ_RTL" \
+	  $(RTL_ARGS) $(CHECKERS) $(TB_SRCS) $(SEQ_MODEL_SRCS) $(DEC_MODEL_SRCS) \
+	  > $(BUILD)/rtl.build.log 2>&1 || (tail -40 $(BUILD)/rtl.build.log; exit 1)
+
+# The agents against the model alone, without the RTL
+$(MODEL_BIN): $(TB_SRCS) $(TB_HDRS) $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MODEL_SRCS) $(DEC_MODEL_HDRS)
+	@mkdir -p $(dir $@)
+	$(CXX) -std=c++17 $(CXX_OPT) -Wall $(CXX_INCLUDES) $(TB_SRCS) $(SEQ_MODEL_SRCS) $(DEC_MODEL_SRCS) -o $@
+
+# ----------------------------------------------------------------------------
+# Entry points
+# ----------------------------------------------------------------------------
+.PHONY: build build-model test test-model list clean
+
+build: $(RTL_BIN)
+build-model: $(MODEL_BIN)
+
+# One build, then every test (or TEST=name SEED=n); the log keeps the exit code
+test: $(RTL_BIN)
+	@mkdir -p $(BUILD)/logs
+	@cd $(BUILD)/logs && $(RTL_BIN) $(RUN_FLAGS) +test=$(TEST) $(SEED_ARG) $(EXTRA) 2>&1 | tee $(BUILD)/logs/$(TEST).log; \
+	  exit $${PIPESTATUS[0]}
+
+test-model: $(MODEL_BIN)
+	@mkdir -p $(BUILD)/logs
+	@cd $(BUILD)/logs && $(MODEL_BIN) +test=$(TEST) $(SEED_ARG) $(EXTRA) 2>&1 | tee $(BUILD)/logs/model_$(TEST).log; \
+	  exit $${PIPESTATUS[0]}
+
+list: $(MODEL_BIN)
+	@$(MODEL_BIN) +list
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1314 @@
+// ============================================================================
+// seq_tests.cpp : named sequencer tests and the command line
+// ============================================================================
+#include <algorithm>
+#include <chrono>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "seq_bench.h"
+
+namespace {
+
+using namespace seqasm;
+
+// ============================================================================
+// Helpers
+// ============================================================================
+constexpr uint32_t kPeriod = 400;   // one round per microsecond at 400 MHz
+constexpr uint32_t kTimeout = 1000;
+
+void prepare(SeqBench& bench, const FeedMap& map = FeedMap::standard(), uint32_t timeout = kTimeout) {
+  bench.reset(8);
+  bench.load_map(map);
+  bench.write(seqreg::ROUND_TIMEOUT, timeout);
+  bench.write(seqreg::IRQ_ENABLE, seqreg::ERR_ALL);
+  bench.run_apb();
+}
+
+int plan(SeqBench& bench, int basis, int mode, int rounds, double p = 0.0, double q = 0.0) {
+  return bench.fabric.add_experiment(basis, mode, rounds, p, q, bench.rng().next());
+}
+
+bool execute(SeqBench& bench, const Program& program, int results, uint64_t limit) {
+  bench.load_program(program);
+  bench.run_program(program.base());
+  bench.run_apb();
+  return bench.finish_program(results, limit);
+}
+
+bool conclude(SeqBench& bench) {
+  if (!bench.stopped()) {
+    bench.closing_reads();
+    bench.check_rounds_and_logicals();
+  }
+  return bench.ok();
+}
+
+uint32_t reg(SeqBench& bench, uint32_t addr) { return bench.read_now(addr); }
+
+// Fails unless the counter satisfies the test's own expectation
+void expect_count(SeqBench& bench, uint32_t addr, const std::string& name, bool (*rule)(uint32_t), const char* rule_text) {
+  if (bench.stopped()) return;
+  uint32_t value = reg(bench, addr);
+  if (!rule(value)) bench.fail(name + " is " + std::to_string(value) + ", expected " + rule_text);
+  else if (bench.options().verbose) bench.note(name + " " + std::to_string(value));
+}
+bool is_zero(uint32_t value) { return value == 0; }
+bool is_nonzero(uint32_t value) { return value != 0; }
+
+void expect_errors(SeqBench& bench, uint32_t set, uint32_t clear) {
+  if (bench.stopped()) return;
+  uint32_t errors = reg(bench, seqreg::ERRORS);
+  for (int b = 0; b < 10; ++b) {
+    if (((set >> b) & 1u) && !((errors >> b) & 1u)) bench.fail("ERRORS bit " + std::to_string(b) + " clear, expected set");
+    if (((clear >> b) & 1u) && ((errors >> b) & 1u)) bench.fail("ERRORS bit " + std::to_string(b) + " set, expected clear");
+  }
+}
+
+// Feedline and slot of a qubit in the standard map
+int feedline_of(int qid) {
+  if (qid >= kQidZ) return 18 + (qid - kQidZ) / kFeedSlots;
+  if (qid >= kQidX) return (qid - kQidX) / kFeedSlots;
+  return 36 + qid / kFeedSlots;
+}
+
+// Result value a planned noiseless experiment gives for an ancilla in round 0
+int ancilla_value(const PlannedExperiment& exp, int qid) {
+  if (qid >= kQidZ) return exp.basis == 1 ? exp.reference[qid - kQidZ] : 0;
+  return exp.basis == 0 ? exp.reference[qid - kQidX] : 0;
+}
+
+std::string plus(int64_t value) { return (value >= 0 ? "+" : "") + std::to_string(value); }
+
+// ============================================================================
+// Instructions
+// ============================================================================
+bool test_nop(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "nop", seed);
+  prepare(bench);
+  plan(bench, 0, 0, 2);
+  Program program;
+  for (int i = 0; i < 5; ++i) program.add(nop());
+  program.add(start(100, 0, 0));
+  program.add(nop());
+  program.add(meas(0, false));
+  program.add(nop());
+  program.add(wait(kPeriod));
+  program.add(meas(0, false));
+  program.add(wait(kPeriod));
+  program.add(nop() | 0x0fffffffffffffffull);  // fields of a NOP are ignored
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 20000);
+  return conclude(bench);
+}
+
+bool test_start(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "start", seed);
+  prepare(bench);
+  Program program;
+  const uint32_t leads[] = {0, 1, 37, 1500, 0xffff};
+  for (int i = 0; i < 5; ++i) {
+    int basis = i & 1, mode = (i >> 1) & 1;
+    int rounds = i % 3;
+    plan(bench, basis, mode, rounds);
+    program.experiment(basis, mode, rounds, leads[i], kPeriod);
+  }
+  program.add(halt());
+  execute(bench, program, 5, 200000);
+  return conclude(bench);
+}
+
+bool test_play(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "play", seed);
+  prepare(bench);
+  plan(bench, 0, 0, 1);
+  Program program;
+  program.add(play(5, 1, 2, 3));  // outside an experiment
+  program.add(start(200, 0, 0));
+  for (int i = 0; i < 40; ++i) {
+    uint64_t r = bench.rng().next();
+    program.add(play(static_cast<uint32_t>(r % 300), static_cast<uint32_t>(r >> 16) & 0x3ff,
+                     static_cast<uint32_t>(r >> 26) & 0xff, static_cast<uint32_t>(r >> 34) & 0xff));
+  }
+  program.add(play(0xffff, 0x3ff, 0xff, 0xff));
+  program.add(meas(0, false));
+  program.add(wait(kPeriod));
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 200000);
+  return conclude(bench);
+}
+
+// A CPLAY on a round-0 ancilla of a noiseless experiment, after its result is in
+bool cplay_case(const Options& options, uint64_t seed, const char* name, int which) {
+  SeqBench bench(options, name, seed);
+  prepare(bench);
+  int index = plan(bench, 0, 0, 1);
+  const PlannedExperiment& exp = bench.fabric.experiments()[index];
+  Program program;
+  program.add(start(100, 0, 0));
+  program.add(meas(0, false));
+  std::vector<int> qids = {kQidX + 3, kQidX + 77, kQidZ + 5, kQidZ + 140};
+  if (which == 2) {
+    // Unknown: released before the result can have arrived
+    for (int qid : qids) program.add(cplay(20, 0x10, 1, 2, qid, 0, 0));
+    program.add(wait(1500));
+  } else {
+    program.add(wait(1500));
+    for (int qid : qids) {
+      bool value = ancilla_value(exp, qid);
+      program.add(cplay(0, qid & 0x3ff, 1, 2, qid, 0, which == 0 ? value : !value));
+    }
+  }
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 50000);
+  uint32_t issued = 0;
+  for (const CommandRecord& command : bench.commands()) issued += (command.word >> 62) == 0;
+  if (!bench.stopped()) {
+    uint32_t want = which == 0 ? 4 : 0;
+    if (issued != want) bench.fail("plays issued " + std::to_string(issued) + ", expected " + std::to_string(want));
+    if (which == 1) expect_count(bench, seqreg::CNT_COND_FALSE, "CNT_COND_FALSE", is_nonzero, "nonzero");
+    if (which == 2) expect_count(bench, seqreg::CNT_FEEDBACK, "CNT_FEEDBACK", is_nonzero, "nonzero");
+  }
+  return conclude(bench);
+}
+bool test_cplay_true(const Options& o, uint64_t s) { return cplay_case(o, s, "cplay_true", 0); }
+bool test_cplay_false(const Options& o, uint64_t s) { return cplay_case(o, s, "cplay_false", 1); }
+bool test_cplay_unknown(const Options& o, uint64_t s) { return cplay_case(o, s, "cplay_unknown", 2); }
+
+bool test_meas(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "meas", seed);
+  prepare(bench);
+  Program program;
+  for (int e = 0; e < 3; ++e) {
+    int rounds = 2 + e;
+    plan(bench, e & 1, 0, rounds);
+    program.add(start(150, e & 1, 0));
+    for (int r = 0; r < rounds; ++r) {
+      uint64_t x = bench.rng().next();
+      program.add(meas(static_cast<uint32_t>(x % 200), false, static_cast<uint32_t>(x >> 20) & 0x3ff,
+                       static_cast<uint32_t>(x >> 30) & 0xff, static_cast<uint32_t>(x >> 40) & 0xff));
+      program.add(wait(kPeriod));
+    }
+    program.add(meas(3, true, 0x155, 0xaa, 0x55));
+    program.add(end());
+  }
+  program.add(halt());
+  execute(bench, program, 3, 100000);
+  return conclude(bench);
+}
+
+bool test_wait(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "wait", seed);
+  prepare(bench);
+  plan(bench, 0, 0, 3);
+  Program program;
+  program.add(start(50, 0, 0));
+  program.add(wait(0));
+  program.add(meas(0, false));
+  program.add(wait(1));
+  program.add(play(0, 1, 1, 1));
+  program.add(wait(5000));
+  program.add(meas(0, false));
+  program.add(wait(kPeriod));
+  program.add(wait(123));
+  program.add(meas(0, false));
+  program.add(wait(kPeriod));
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 100000);
+  return conclude(bench);
+}
+
+bool test_retime(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "retime", seed);
+  prepare(bench);
+  plan(bench, 1, 0, 2);
+  Program program;
+  program.add(retime(300));
+  program.add(play(0, 2, 2, 2));
+  program.add(start(0, 1, 0));
+  program.add(meas(0, false));
+  program.add(retime(900));
+  program.add(play(0, 3, 3, 3));
+  program.add(meas(10, false));
+  program.add(retime(0));  // PT now behind the queued commands
+  program.add(play(0, 4, 4, 4));
+  program.add(wait(kPeriod));
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 50000);
+  return conclude(bench);
+}
+
+bool test_loop_nested(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "loop_nested", seed);
+  prepare(bench);
+  plan(bench, 0, 1, 3 * 2 + 1);
+  Program program;
+  program.add(start(100, 0, 1));
+  program.add(loop(3));
+  program.add(play(0, 7, 7, 7));
+  program.add(loop(2));
+  program.add(meas(0, false));
+  program.add(wait(kPeriod));
+  program.add(endloop());
+  program.add(endloop());
+  program.add(loop(1));
+  program.add(meas(0, false));
+  program.add(wait(kPeriod));
+  program.add(endloop());
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 100000);
+  return conclude(bench);
+}
+
+bool test_branch_always(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "branch_always", seed);
+  prepare(bench);
+  plan(bench, 0, 0, 1);
+  Program program;
+  program.add(start(100, 0, 0));
+  program.add_to(branch(0), "over");
+  program.add(illegal(13));
+  program.add(play(0, 0x3f0, 0, 0));
+  program.label("over");
+  program.add(meas(0, false));
+  program.add(wait(kPeriod));
+  program.add(loop(2));
+  program.add_to(branch(0), "inside");
+  program.add(play(0, 0x3f1, 0, 0));
+  program.label("inside");
+  program.add(play(0, 0x3f2, 0, 0));
+  program.add(endloop());
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 50000);
+  return conclude(bench);
+}
+
+// Branches on round-0 ancillas whose values the plan fixes, taken and not
+bool test_branch_bit(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "branch_bit", seed);
+  prepare(bench);
+  int index = plan(bench, 0, 0, 2);
+  const PlannedExperiment& exp = bench.fabric.experiments()[index];
+  int qid = kQidX + 9;
+  bool value = ancilla_value(exp, qid);
+  Program program;
+  program.add(start(100, 0, 0));
+  program.add(meas(0, false));
+  program.add_to(branch_bit(0, qid, 0, value), "taken");
+  program.add(play(0, 0x100, 0, 0));
+  program.label("taken");
+  program.add(play(0, 0x101, 0, 0));
+  program.add(meas(kPeriod, false));
+  program.add_to(branch_bit(0, qid, 1, !value), "skipped");
+  program.add(play(0, 0x102, 0, 0));
+  program.label("skipped");
+  program.add(wait(2 * kPeriod));
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 50000);
+  int played_100 = 0, played_102 = 0;
+  for (const CommandRecord& command : bench.commands()) {
+    int target = (command.word >> 52) & 0x3ff;
+    played_100 += target == 0x100 && (command.word >> 62) == 0;
+    played_102 += target == 0x102 && (command.word >> 62) == 0;
+  }
+  if (!bench.stopped() && (played_100 != 0 || played_102 != 1))
+    bench.fail("branch paths: target 0x100 played " + std::to_string(played_100) + " times (0 expected), 0x102 " +
+               std::to_string(played_102) + " times (1 expected)");
+  return conclude(bench);
+}
+
+// Branches on the logical of the experiment just closed, with both polarities
+bool test_branch_logical(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "branch_logical", seed);
+  prepare(bench);
+  Program program;
+  for (int e = 0; e < 2; ++e) {
+    int basis = e;
+    plan(bench, basis, 0, 2 * kD, 0.01, 0.01);
+    program.experiment(basis, 0, 2 * kD, 200, kPeriod);
+    program.add_to(branch_logical(0, basis, 0, false), "even" + std::to_string(e));
+    program.add(play(0, 0x200, 0, 0));
+    program.add_to(branch(0), "joined" + std::to_string(e));
+    program.label("even" + std::to_string(e));
+    program.add(play(0, 0x201, 0, 0));
+    program.label("joined" + std::to_string(e));
+    program.add_to(branch_logical(0, basis == 0 ? kTypeX : kTypeZ, 1, true), "odd" + std::to_string(e));
+    program.add(play(0, 0x202, 0, 0));
+    program.label("odd" + std::to_string(e));
+  }
+  program.add(halt());
+  execute(bench, program, 2, 200000);
+  return conclude(bench);
+}
+
+bool test_end(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "end", seed);
+  prepare(bench);
+  Program program;
+  for (int e = 0; e < 3; ++e) {
+    plan(bench, 0, 0, e);
+    program.add(start(100, 0, 0));
+    for (int r = 0; r < e; ++r) program.add(meas(0, false));
+    program.add(meas(0, true));
+    program.add(end());
+    program.add(play(0, 1, 1, 1));
+  }
+  program.add(halt());
+  execute(bench, program, 3, 60000);
+  return conclude(bench);
+}
+
+bool test_irq(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "irq", seed);
+  prepare(bench);
+  bench.write(seqreg::IRQ_ENABLE, 1u << seqreg::ERR_PROGRAM_IRQ);
+  plan(bench, 0, 0, 1);
+  Program program;
+  program.add(start(100, 0, 0));
+  program.add(meas(0, false));
+  program.add(irq());
+  program.add(meas(kPeriod, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 20000);
+  expect_errors(bench, 1u << seqreg::ERR_PROGRAM_IRQ, 0);
+  bench.write(seqreg::ERRORS, 1u << seqreg::ERR_PROGRAM_IRQ);
+  bench.run_apb();
+  expect_errors(bench, 0, 1u << seqreg::ERR_PROGRAM_IRQ);
+  return conclude(bench);
+}
+
+bool test_halt(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "halt", seed);
+  prepare(bench);
+  plan(bench, 0, 0, 1);
+  plan(bench, 1, 1, 1);
+  Program program;
+  program.experiment(0, 0, 1, 100, kPeriod);
+  program.add(halt());
+  uint32_t second = program.here();
+  program.experiment(1, 1, 1, 100, kPeriod);
+  program.add(halt());
+  execute(bench, program, 1, 30000);
+  if (!bench.stopped()) {
+    bench.run_program(second);
+    bench.run_apb();
+    bench.finish_program(2, 30000);
+  }
+  return conclude(bench);
+}
+
+// ============================================================================
+// Error cases
+// ============================================================================
+bool test_err_late(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "err_late", seed);
+  prepare(bench);
+  plan(bench, 0, 0, 3);
+  Program program;
+  program.add(start(100, 0, 0));
+  program.add(play(50, 1, 1, 1));
+  program.add(play(50, 2, 2, 2));  // same cycle, goes out one late
+  program.add(meas(50, false));    // late trigger
+  program.add(wait(kPeriod));
+  program.add(meas(0, false));
+  program.add(wait(kPeriod));
+  program.add(meas(0, false));
+  program.add(wait(kPeriod));
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  bench.load_program(program);
+  // A stall of the command port on the second round as well
+  bench.cmd_ready.hold_low(bench.now() + 900, bench.now() + 1100);
+  bench.run_program(0);
+  bench.run_apb();
+  bench.finish_program(1, 30000);
+  expect_count(bench, seqreg::CNT_LATE, "CNT_LATE", is_nonzero, "nonzero");
+  expect_errors(bench, 1u << seqreg::ERR_LATE, 0);
+  return conclude(bench);
+}
+
+bool test_err_slip(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "err_slip", seed);
+  prepare(bench);
+  bench.fabric.set_latency(800, 800);
+  plan(bench, 0, 0, 8);
+  Program program;
+  program.add(start(100, 0, 0));
+  program.add(loop(8));
+  program.add(meas(0, false));
+  program.add(wait(20));  // faster than four slots can turn over
+  program.add(endloop());
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 40000);
+  expect_count(bench, seqreg::CNT_SLIP, "CNT_SLIP", is_nonzero, "nonzero");
+  return conclude(bench);
+}
+
+bool test_err_unexpected(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "err_unexpected", seed);
+  FeedMap map = FeedMap::standard();
+  prepare(bench, map);
+  bench.fabric.faults.stale = 0.5;
+  plan(bench, 0, 0, 6);
+  Program program;
+  program.experiment(0, 0, 6, 100, kPeriod);
+  program.add(halt());
+  // Beats the collector cannot place: a feedline past the last, an unused
+  // feedline, a data slot in a syndrome readout and a tag never issued
+  bench.override_inputs = [&bench](SeqInputs& in) {
+    uint64_t t = bench.now();
+    if (in.s_meas_tvalid) return;
+    if (t == 3000 || t == 3001) in.s_meas_tdata = 0x00500000u | 0x0301u | (bench.rng().next() & 0xff000000u);
+    else if (t == 3004) in.s_meas_tdata = 0x004e0000u | 0x0f0fu;
+    else if (t == 3100) in.s_meas_tdata = 0x00240000u | 0xff00u;
+    else if (t == 3200) in.s_meas_tdata = 0xee120000u | 0xff00u;
+    else return;
+    in.s_meas_tvalid = true;
+  };
+  execute(bench, program, 1, 40000);
+  expect_count(bench, seqreg::CNT_UNEXPECTED, "CNT_UNEXPECTED", is_nonzero, "nonzero");
+  return conclude(bench);
+}
+
+bool test_err_duplicate(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "err_duplicate", seed);
+  prepare(bench);
+  bench.fabric.faults.duplicate = 1.0;
+  plan(bench, 1, 0, 6);
+  Program program;
+  program.experiment(1, 0, 6, 100, kPeriod);
+  program.add(halt());
+  execute(bench, program, 1, 40000);
+  expect_count(bench, seqreg::CNT_DUPLICATE, "CNT_DUPLICATE", is_nonzero, "nonzero");
+  return conclude(bench);
+}
+
+bool test_err_incomplete(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "err_incomplete", seed);
+  prepare(bench);
+  bench.fabric.faults.drop = 0.5;
+  plan(bench, 0, 1, 8, 0.01, 0.01);
+  plan(bench, 1, 0, 8, 0.01, 0.01);
+  Program program;
+  program.experiment(0, 1, 8, 100, kPeriod);
+  program.experiment(1, 0, 8, 100, kPeriod);
+  program.add(halt());
+  execute(bench, program, 2, 60000);
+  expect_count(bench, seqreg::CNT_INCOMPLETE, "CNT_INCOMPLETE", is_nonzero, "nonzero");
+  return conclude(bench);
+}
+
+bool test_err_order(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "err_order", seed);
+  prepare(bench);
+  bench.decoder_z.corrupt_index(0, 1);
+  bench.decoder_x.corrupt_index(1, 0);
+  plan(bench, 0, 0, 2 * kD + 3, 0.005, 0.005);
+  plan(bench, 1, 0, kD, 0.005, 0.005);
+  plan(bench, 0, 0, 4, 0.005, 0.005);
+  Program program;
+  program.experiment(0, 0, 2 * kD + 3, 100, kPeriod);
+  program.experiment(1, 0, kD, 100, kPeriod);
+  program.experiment(0, 0, 4, 100, kPeriod);
+  program.add(halt());
+  execute(bench, program, 3, 200000);
+  expect_count(bench, seqreg::CNT_ORDER, "CNT_ORDER", is_nonzero, "nonzero");
+  return conclude(bench);
+}
+
+bool test_err_invalid(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "err_invalid", seed);
+  prepare(bench);
+  bench.decoder_x.mark_invalid(0, 0);
+  bench.decoder_z.mark_invalid(1, 1);
+  plan(bench, 1, 0, 2 * kD, 0.005, 0.005);
+  plan(bench, 0, 1, 2 * kD, 0.005, 0.005);
+  Program program;
+  program.experiment(1, 0, 2 * kD, 100, kPeriod);
+  program.experiment(0, 1, 2 * kD, 100, kPeriod);
+  program.add(halt());
+  execute(bench, program, 2, 200000);
+  expect_count(bench, seqreg::CNT_INVALID, "CNT_INVALID", is_nonzero, "nonzero");
+  return conclude(bench);
+}
+
+// One faulting program per case; each run halts with its cause
+bool test_prog_errors(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "prog_errors", seed);
+  prepare(bench);
+  struct Case {
+    const char* name;
+    uint32_t cause;
+    std::vector<uint64_t> words;
+    bool opens;  // the fault leaves an experiment open
+  };
+  std::vector<Case> cases = {
+      {"opcode 13", seqreg::PERR_ILLEGAL, {nop(), illegal(13)}, false},
+      {"opcode 14", seqreg::PERR_ILLEGAL, {start(100, 0, 0), meas(0, false), illegal(14)}, true},
+      {"opcode 15", seqreg::PERR_ILLEGAL, {illegal(15)}, false},
+      {"condition 3", seqreg::PERR_ILLEGAL, {start(100, 1, 0), branch_illegal(0)}, true},
+      {"START inside", seqreg::PERR_ILLEGAL, {start(100, 0, 1), meas(0, false), start(0, 0, 0)}, true},
+      {"MEAS outside", seqreg::PERR_ILLEGAL, {play(0, 1, 1, 1), meas(0, false)}, false},
+      {"END outside", seqreg::PERR_ILLEGAL, {end()}, false},
+      {"MEAS after final", seqreg::PERR_ILLEGAL, {start(100, 0, 0), meas(0, true), meas(0, false)}, true},
+      {"HALT inside", seqreg::PERR_ILLEGAL, {start(100, 0, 0), meas(0, false), halt()}, true},
+      {"LOOP three deep", seqreg::PERR_LOOP, {loop(2), loop(2), loop(2)}, false},
+      {"ENDLOOP none open", seqreg::PERR_LOOP, {start(100, 0, 0), endloop()}, true},
+      {"END without final", seqreg::PERR_NO_FINAL, {start(100, 1, 1), meas(0, false), wait(kPeriod), end()}, true},
+  };
+  int results = 0;
+  for (const Case& c : cases) {
+    if (bench.stopped()) break;
+    Program program(0x200);
+    for (uint64_t word : c.words) program.add(word);
+    program.add(halt());
+    bool started = false;
+    int syndrome = 0;
+    for (uint64_t word : c.words) {
+      started |= (word >> 60) == OP_START;
+      syndrome += (word >> 60) == OP_MEAS && !(word & 1);
+    }
+    if (started) {
+      plan(bench, 0, 0, syndrome);
+      ++results;
+    }
+    bench.load_program(program);
+    bench.run_program(program.base());
+    bench.run_apb();
+    bench.finish_program(results, 20000);
+    if (started) bench.fabric.abandon_experiment();
+    uint32_t error = reg(bench, seqreg::PROG_ERROR);
+    if (!bench.stopped() && ((error >> 12) & 3) != c.cause)
+      bench.fail(std::string(c.name) + ": PROG_ERROR cause " + std::to_string((error >> 12) & 3) + ", expected " +
+                 std::to_string(c.cause));
+    uint32_t status = reg(bench, seqreg::STATUS);
+    if (!bench.stopped() && !(status & seqreg::STATUS_HALTED))
+      bench.fail(std::string(c.name) + ": STATUS does not show the error halt");
+    expect_errors(bench, 1u << seqreg::ERR_PROGRAM, 0);
+    bench.write(seqreg::ERRORS, seqreg::ERR_ALL);
+    bench.run_apb();
+  }
+  return conclude(bench);
+}
+
+// Every refused access of the register map
+bool test_pslverr(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "pslverr", seed);
+  prepare(bench);
+  // The fifth MEAS waits for a slot, which keeps the core running for more
+  // than 2000 cycles after the run starts
+  plan(bench, 0, 0, 8);
+  Program program;
+  program.experiment(0, 0, 8, 2000, kPeriod);
+  program.add(halt());
+  bench.load_program(program);
+
+  // Idle: the RAM windows answer
+  bench.write(seqreg::PROG_ADDR, 0x300);
+  bench.write(seqreg::PROG_WDATA_LO, 0x0badcafe);
+  bench.write(seqreg::PROG_WDATA_HI, 0xc0000000);  // an illegal word, never run
+  bench.write(seqreg::PROG_ADDR, 0);
+  bench.read(seqreg::PROG_RDATA_LO, nullptr, 0);
+  bench.read(seqreg::PROG_RDATA_HI, nullptr, 0);
+  bench.write(seqreg::MAP_ADDR, 3);
+  bench.read(seqreg::MAP_RDATA0, nullptr, 0);
+  bench.read(seqreg::MAP_RDATA2, nullptr, 0);
+  // MAP_ADDR at the feedline count and past it
+  bench.write(seqreg::MAP_ADDR, kFeedlines);
+  bench.write(seqreg::MAP_WDATA0, 0x12345678);
+  bench.write(seqreg::MAP_WDATA2, 0xabcdef, 1);
+  bench.write(seqreg::MAP_ADDR, 127);
+  bench.write(seqreg::MAP_WDATA2, 0xabcdef, 1);
+  bench.read(seqreg::MAP_ADDR, nullptr, 0);
+  // Unmapped addresses, reads and writes
+  const uint32_t unmapped[] = {0x038, 0x03C, 0x074, 0x078, 0x07C, 0x094, 0x09C, 0x0BC, 0x0FC,
+                               0x12C, 0x13C, 0x16C, 0x200, 0x7FC, 0xFFC};
+  for (uint32_t addr : unmapped) {
+    bench.read(addr, nullptr, 1);
+    bench.write(addr, 0xffffffffu, 1);
+  }
+  bench.read(0x001, nullptr, -1);  // unaligned: the model decides
+  bench.write(seqreg::MAP_ADDR, 0);
+  bench.run_apb();
+
+  // Running with an open experiment
+  bench.run_program(0);
+  bench.run_apb();
+  bench.run_cycles(1500);
+  bench.expect(seqreg::STATUS, seqreg::STATUS_RUNNING | seqreg::STATUS_OPEN,
+               seqreg::STATUS_RUNNING | seqreg::STATUS_OPEN, "STATUS while running");
+  bench.write(seqreg::PROG_ADDR, 0x300);
+  bench.write(seqreg::PROG_WDATA_LO, 0x1);
+  bench.write(seqreg::PROG_WDATA_HI, 0x2, 1);  // refused: 0x300 keeps its word
+  bench.read(seqreg::PROG_RDATA_LO, nullptr, 1);
+  bench.read(seqreg::PROG_RDATA_HI, nullptr, 1);
+  bench.read(seqreg::PROG_ADDR, nullptr, 0);
+  bench.write(seqreg::MAP_ADDR, 5);
+  bench.write(seqreg::MAP_WDATA2, 0x1, 1);
+  bench.read(seqreg::MAP_RDATA0, nullptr, 1);
+  bench.read(seqreg::MAP_RDATA1, nullptr, 1);
+  bench.read(seqreg::MAP_RDATA2, nullptr, 1);
+  bench.read(seqreg::MAP_ADDR, nullptr, 0);
+  bench.write(seqreg::ID, 0, 0);  // read-only: ignored without error
+  bench.run_apb();
+  bench.finish_program(1, 30000);
+
+  // Stopped again: the map window reads the entry unchanged
+  bench.write(seqreg::MAP_ADDR, 5);
+  bench.read(seqreg::MAP_RDATA0, nullptr, 0);
+  bench.write(seqreg::PROG_ADDR, 0x300);
+  bench.read(seqreg::PROG_RDATA_LO, nullptr, 0);
+  bench.run_apb();
+  return conclude(bench);
+}
+
+// ============================================================================
+// Abort and program errors in mid-experiment
+// ============================================================================
+bool test_abort(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "abort", seed);
+  prepare(bench);
+  plan(bench, 0, 0, 30, 0.01, 0.01);
+  plan(bench, 1, 1, 5, 0.01, 0.01);
+  Program program;
+  program.experiment(0, 0, 30, 100, kPeriod);
+  program.add(halt());
+  uint32_t second = program.here();
+  program.experiment(1, 1, 5, 100, kPeriod);
+  program.add(halt());
+  bench.load_program(program);
+  bench.run_program(0);
+  bench.run_apb();
+  bench.run_cycles(2000 + bench.rng().below(4000));
+  bench.abort();
+  bench.run_apb();
+  bench.fabric.abandon_experiment();
+  bench.wait_stopped(20000);
+  bench.run_program(second);
+  bench.run_apb();
+  bench.finish_program(2, 40000);
+  if (!bench.stopped() && bench.results().size() == 2 && !seqreg::result_aborted(bench.results()[0].word))
+    bench.fail("first result not marked aborted");
+  // An abort with nothing running
+  bench.abort();
+  bench.run_apb();
+  bench.run_cycles(100);
+  return conclude(bench);
+}
+
+// ============================================================================
+// Noise in both bases and both ancilla modes
+// ============================================================================
+bool noise_case(const Options& options, uint64_t seed, const char* name, int basis, int mode) {
+  SeqBench bench(options, name, seed);
+  prepare(bench);
+  const int rounds = 3 * kD;
+  plan(bench, basis, mode, rounds, 0.01, 0.01);
+  plan(bench, basis, mode, kD + 5, 0.01, 0.01);
+  Program program;
+  program.experiment(basis, mode, rounds, 200, kPeriod);
+  program.experiment(basis, mode, kD + 5, 200, kPeriod);
+  program.add(halt());
+  execute(bench, program, 2, 200000);
+  expect_count(bench, seqreg::CNT_INCOMPLETE, "CNT_INCOMPLETE", is_zero, "0");
+  expect_count(bench, seqreg::CNT_LATE, "CNT_LATE", is_zero, "0");
+  expect_count(bench, seqreg::CNT_SLIP, "CNT_SLIP", is_zero, "0");
+  return conclude(bench);
+}
+bool test_noise_z_reset(const Options& o, uint64_t s) { return noise_case(o, s, "noise_z_reset", 0, 0); }
+bool test_noise_z_noreset(const Options& o, uint64_t s) { return noise_case(o, s, "noise_z_noreset", 0, 1); }
+bool test_noise_x_reset(const Options& o, uint64_t s) { return noise_case(o, s, "noise_x_reset", 1, 0); }
+bool test_noise_x_noreset(const Options& o, uint64_t s) { return noise_case(o, s, "noise_x_noreset", 1, 1); }
+
+// ============================================================================
+// Streams and flow control
+// ============================================================================
+bool test_short_experiment(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "short_experiment", seed);
+  prepare(bench);
+  plan(bench, 0, 0, 5, 0.01, 0.01);
+  plan(bench, 1, 1, 1, 0.01, 0.01);
+  Program program;
+  program.experiment(0, 0, 5, 100, kPeriod);
+  program.experiment(1, 1, 1, 100, kPeriod);
+  program.add(halt());
+  execute(bench, program, 2, 40000);
+  return conclude(bench);
+}
+
+bool test_back_to_back(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "back_to_back", seed);
+  prepare(bench, FeedMap::shuffled(bench.rng()));
+  Program program;
+  for (int e = 0; e < 6; ++e) {
+    int basis = bench.rng().below(2), mode = bench.rng().below(2);
+    int rounds = 1 + bench.rng().below(kD + 4);
+    plan(bench, basis, mode, rounds, 0.01, 0.01);
+    program.add(start(20, basis, mode));
+    if (rounds) {
+      program.add(loop(rounds));
+      program.add(meas(0, false));
+      program.add(wait(kPeriod));
+      program.add(endloop());
+    }
+    program.add(meas(0, true));
+    program.add(end());
+  }
+  program.add(halt());
+  execute(bench, program, 6, 300000);
+  return conclude(bench);
+}
+
+bool test_cmd_stall(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "cmd_stall", seed);
+  prepare(bench);
+  bench.cmd_ready.set(ReadyGen::Bursty, 0.8, 60);
+  Program program;
+  for (int e = 0; e < 3; ++e) {
+    plan(bench, e & 1, 0, 10, 0.01, 0.01);
+    program.add(start(100, e & 1, 0));
+    program.add(loop(10));
+    program.add(play(0, 1, 2, 3));
+    program.add(play(5, 4, 5, 6));
+    program.add(meas(10, false));
+    program.add(wait(kPeriod));
+    program.add(endloop());
+    program.add(meas(10, true));
+    program.add(end());
+  }
+  program.add(halt());
+  execute(bench, program, 3, 100000);
+  return conclude(bench);
+}
+
+bool test_result_stall(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "result_stall", seed);
+  prepare(bench);
+  bench.result_ready.set(ReadyGen::Bursty, 0.3, 3000);
+  Program program;
+  for (int e = 0; e < 8; ++e) {
+    plan(bench, e & 1, (e >> 1) & 1, 3, 0.01, 0.01);
+    program.experiment(e & 1, (e >> 1) & 1, 3, 20, kPeriod);
+  }
+  program.add(halt());
+  execute(bench, program, 8, 200000);
+  return conclude(bench);
+}
+
+bool test_syn_stall(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "syn_stall", seed);
+  prepare(bench, FeedMap::shuffled(bench.rng()));
+  bench.decoder_x.ready.set(ReadyGen::Bursty, 0.95, 400);
+  bench.decoder_z.ready.set(ReadyGen::Random, 0.5);
+  plan(bench, 0, 0, 2 * kD, 0.01, 0.01);
+  plan(bench, 1, 1, kD, 0.01, 0.01);
+  Program program;
+  program.experiment(0, 0, 2 * kD, 100, 200);
+  program.experiment(1, 1, kD, 100, 200);
+  program.add(halt());
+  execute(bench, program, 2, 200000);
+  return conclude(bench);
+}
+
+bool test_tag_lap(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "tag_lap", seed);
+  prepare(bench, FeedMap::shuffled(bench.rng()));
+  bench.fabric.set_latency(200, 500);
+  Program program;
+  for (int e = 0; e < 3; ++e) {
+    plan(bench, e & 1, e == 1, 95, 0.005, 0.005);
+    program.experiment(e & 1, e == 1, 95, 50, 250);
+  }
+  program.add(halt());
+  execute(bench, program, 3, 400000);
+  return conclude(bench);
+}
+
+bool test_reset_mid_experiment(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "reset_mid_experiment", seed);
+  prepare(bench);
+  plan(bench, 0, 1, 20, 0.01, 0.01);
+  Program program;
+  program.experiment(0, 1, 20, 100, kPeriod);
+  program.add(halt());
+  bench.load_program(program);
+  bench.run_program(0);
+  bench.run_apb();
+  bench.run_cycles(3000 + bench.rng().below(3000));
+  bench.reset(4);
+  // The RAMs keep their contents through reset
+  bench.write(seqreg::ROUND_TIMEOUT, kTimeout);
+  plan(bench, 1, 0, 6, 0.01, 0.01);
+  Program second(0x100);
+  second.experiment(1, 0, 6, 100, kPeriod);
+  second.add(halt());
+  bench.load_program(second);
+  bench.run_program(second.base());
+  bench.run_apb();
+  bench.finish_program(1, 40000);
+  return conclude(bench);
+}
+
+// A transfer offered on every input port in the first cycle after reset
+bool test_first_cycle(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "first_cycle", seed);
+  prepare(bench);
+  plan(bench, 0, 0, 2);
+  Program program;
+  program.experiment(0, 0, 2, 100, kPeriod);
+  program.add(halt());
+  bench.load_program(program);
+  bench.read(seqreg::TIME_LO, [&bench](uint32_t data, bool, uint64_t cycle) {
+    if (cycle != 0 || data != 0) bench.fail("first access after reset at cycle " + std::to_string(cycle) +
+                                            " read TIME_LO " + std::to_string(data) + ", expected 0 at cycle 0");
+  });
+  bench.reset(5, true);
+  bench.override_inputs = [&bench](SeqInputs& in) {
+    if (bench.now() != 0) return;
+    in.s_meas_tvalid = true;
+    in.s_meas_tdata = 0x00120000u | 0xff00u | 0x5a;
+    in.s_frame_x_tvalid = in.s_frame_z_tvalid = true;
+    in.s_frame_x_tdata = 0x00060000u;
+    in.s_frame_z_tdata = 0x1;
+    in.s_frame_x_tlast = false;
+    in.s_frame_z_tlast = false;
+    in.m_cmd_tready = in.m_syn_x_tready = in.m_syn_z_tready = in.m_result_tready = true;
+  };
+  bench.monitors.push_back([&bench](const SeqInputs&, const SeqOutputs& out, uint64_t t) {
+    if (t == 0 && !(out.s_meas_tready && out.s_frame_x_tready && out.s_frame_z_tready))
+      bench.fail("s_meas_tready or s_frame_*_tready low in the first cycle after reset");
+  });
+  bench.run_apb();
+  bench.run_program(0);
+  bench.run_apb();
+  bench.finish_program(1, 30000);
+  return conclude(bench);
+}
+
+// ============================================================================
+// Review findings
+// ============================================================================
+// SR-01: a slipped MEAS and a stalled command port, each longer than the
+// timeout less the readout latency, with results at the fabric's maximum
+bool test_sr01(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "sr01", seed);
+  prepare(bench);
+  bench.fabric.set_latency(800, 800);
+  const int rounds = 12;
+  plan(bench, 0, 0, rounds, 0.01, 0.01);
+  // Command port low for 300 cycles across the second trigger on the period
+  int triggers = 0;
+  bench.fabric.on_trigger = [&](int, int, uint64_t t) {
+    if (++triggers == 7) bench.cmd_ready.hold_low(t + 300, t + 700);
+  };
+  Program program;
+  program.add(start(100, 0, 0));
+  program.add(loop(6));
+  program.add(meas(0, false));  // five in one cycle: the fifth slips for a whole latency
+  program.add(endloop());
+  program.add(wait(3000));
+  program.add(loop(rounds - 6));
+  program.add(meas(0, false));
+  program.add(wait(kPeriod));
+  program.add(endloop());
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 60000);
+  expect_count(bench, seqreg::CNT_SLIP, "CNT_SLIP", [](uint32_t v) { return v > kTimeout - 800; }, "above 200");
+  expect_count(bench, seqreg::CNT_INCOMPLETE, "CNT_INCOMPLETE", is_zero, "0");
+  return conclude(bench);
+}
+
+// SR-02: CPLAY and BRANCH on results that arrive after the release cycle,
+// right after reset and after a tag lap, 16-round experiments back to back
+bool test_sr02(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "sr02", seed);
+  prepare(bench);
+  const int experiments = 17;  // 17 triggers each, so the tags lap
+  Program program;
+  for (int e = 0; e < experiments; ++e) {
+    plan(bench, e & 1, 0, 16);
+    program.add(start(30, e & 1, 0));
+    program.add(loop(16));
+    program.add(meas(0, false));
+    program.add(cplay(2, 0x30, 1, 1, kQidZ + 7, 0, 0));
+    program.add(cplay(4, 0x31, 1, 1, kQidX + 7, 0, 1));
+    program.add(wait(kPeriod));
+    program.add(endloop());
+    program.add(meas(0, true));
+    program.add(cplay(2, 0x32, 1, 1, 5, 0, 0));
+    program.add_to(branch_bit(0, kQidZ + 7, 1, 0), "next" + std::to_string(e));
+    program.label("next" + std::to_string(e));
+    program.add(play(0, 0x33, 0, 0));
+    program.add(end());
+  }
+  program.add(halt());
+  execute(bench, program, experiments, 2000000);
+  expect_count(bench, seqreg::CNT_FEEDBACK, "CNT_FEEDBACK", [](uint32_t v) { return v == 17 * 33; }, "561, every CPLAY");
+  expect_count(bench, seqreg::CNT_COND_FALSE, "CNT_COND_FALSE", is_zero, "0");
+  return conclude(bench);
+}
+
+// SR-03: short experiments back to back, one decoder's frames held back by
+// several experiments and the result port held low across more than four
+bool test_sr03(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "sr03", seed);
+  prepare(bench);
+  bench.decoder_x.delay_experiments = 3;
+  const int experiments = 10;
+  Program program;
+  for (int e = 0; e < experiments; ++e) {
+    plan(bench, e & 1, 0, 2, 0.01, 0.01);
+    program.experiment(e & 1, 0, 2, 20, kPeriod);
+  }
+  program.add(halt());
+  bench.result_ready.hold_low(0, 14000);
+  execute(bench, program, experiments, 400000);
+  for (size_t k = 0; k < bench.results().size(); ++k)
+    if (seqreg::result_experiment(bench.results()[k].word) != k) {
+      bench.fail("result " + std::to_string(k) + " carries experiment " +
+                 std::to_string(seqreg::result_experiment(bench.results()[k].word)));
+      break;
+    }
+  return conclude(bench);
+}
+
+// SR-04: back-to-back experiments with a short lead while the core is far ahead
+bool test_sr04(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "sr04", seed);
+  prepare(bench);
+  Program program;
+  program.add(retime(20000));
+  for (int e = 0; e < 5; ++e) {
+    plan(bench, e & 1, e >> 2, 4, 0.01, 0.01);
+    program.experiment(e & 1, e >> 2, 4, 5, kPeriod);
+  }
+  program.add(halt());
+  execute(bench, program, 5, 200000);
+  expect_count(bench, seqreg::CNT_LATE, "CNT_LATE", is_zero, "0");
+  expect_count(bench, seqreg::CNT_SLIP, "CNT_SLIP", is_zero, "0");
+  return conclude(bench);
+}
+
+// SR-05: both bases, random round-0 outcomes of the opposite type; that
+// decoder sees no defect in round 0
+bool test_sr05(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "sr05", seed);
+  prepare(bench);
+  Program program;
+  for (int e = 0; e < 4; ++e) {
+    plan(bench, e & 1, e >> 1, kD, 0.01, 0.01);
+    program.experiment(e & 1, e >> 1, kD, 100, kPeriod);
+  }
+  program.add(halt());
+  execute(bench, program, 4, 200000);
+  for (int e = 0; e < 4 && !bench.stopped(); ++e) {
+    const DecoderStandIn& other = (e & 1) == 0 ? bench.decoder_x : bench.decoder_z;
+    if (e >= static_cast<int>(other.experiments().size()) || other.experiments()[e].empty()) {
+      bench.fail("experiment " + std::to_string(e) + " missing at the opposite decoder");
+      continue;
+    }
+    if (other.experiments()[e][0].word != Round{})
+      bench.fail("experiment " + std::to_string(e) + ": round 0 of the opposite type has defects");
+  }
+  return conclude(bench);
+}
+
+// ============================================================================
+// Latency targets
+// ============================================================================
+// Conditional command: CPLAYs released at swept distances from the beat that
+// carries their qubit; the earliest one issued is the measured figure
+bool test_lat_cond(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "lat_cond", seed);
+  prepare(bench);
+  const int latency = 300, trials = 48, qid = kQidZ + 20;
+  bench.fabric.set_latency(latency, latency);
+  plan(bench, 0, 0, trials);
+  std::vector<uint64_t> beat_cycle;
+  int feedline = feedline_of(qid);
+  bench.fabric.on_beat = [&](uint32_t beat, uint64_t cycle) {
+    if (static_cast<int>((beat >> 16) & 0x7f) == feedline) beat_cycle.push_back(cycle);
+  };
+  Program program;
+  program.add(start(100, 0, 0));
+  for (int k = 0; k < trials; ++k) {
+    program.add(meas(0, false));
+    program.add(cplay(latency + k, 0x200 + k, 0, 0, qid, 0, 0));
+    program.add(wait(1200));
+  }
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 200000);
+  if (bench.stopped()) return conclude(bench);
+
+  // Each CPLAY's stamp is its trigger's stamp plus its offset
+  std::vector<int64_t> trigger_stamp;
+  std::vector<int64_t> released(trials, -1);
+  for (const CommandRecord& command : bench.commands()) {
+    int kind = static_cast<int>(command.word >> 62);
+    int target = static_cast<int>((command.word >> 52) & 0x3ff);
+    if (kind == 1) trigger_stamp.push_back(static_cast<int64_t>(command.word & 0xfffffff));
+    if (kind == 0 && target >= 0x200 && target < 0x200 + trials) released[target - 0x200] = command.presented;
+  }
+  int64_t earliest = INT64_MAX, latest_dropped = INT64_MIN;
+  int compared = 0;
+  for (int k = 0; k < trials && k < static_cast<int>(trigger_stamp.size()) && k < static_cast<int>(beat_cycle.size()); ++k) {
+    int64_t release = released[k] >= 0 ? released[k] : trigger_stamp[k] + latency + k;
+    int64_t distance = release - static_cast<int64_t>(beat_cycle[k]);
+    if (released[k] >= 0) earliest = std::min(earliest, distance);
+    else latest_dropped = std::max(latest_dropped, distance);
+    ++compared;
+  }
+  if (compared != trials) bench.fail("only " + std::to_string(compared) + " trials measured");
+  bench.note("conditional command: earliest release issued t" + plus(earliest) + ", latest dropped t" +
+             plus(latest_dropped) + " (target t+8)");
+  if (earliest == INT64_MAX || earliest > 8 || latest_dropped >= 8)
+    bench.fail("conditional command target t+8 missed");
+  return conclude(bench);
+}
+
+// Branch on a result: first command of the taken path
+bool test_lat_branch(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "lat_branch", seed);
+  prepare(bench);
+  const int trials = 8, qid = kQidZ + 60;
+  plan(bench, 0, 0, trials);
+  std::vector<uint64_t> beat_cycle;
+  int feedline = feedline_of(qid);
+  bench.fabric.on_beat = [&](uint32_t beat, uint64_t cycle) {
+    if (static_cast<int>((beat >> 16) & 0x7f) == feedline) beat_cycle.push_back(cycle);
+  };
+  Program program;
+  program.add(start(100, 0, 0));
+  for (int k = 0; k < trials; ++k) {
+    program.add(meas(0, false));
+    program.add_to(branch_bit(0, qid, 0, 0), "taken" + std::to_string(k));
+    program.add(play(0, 0x3ff, 0, 0));
+    program.label("taken" + std::to_string(k));
+    program.add(play(0, 0x300 + k, 0, 0));
+    program.add(wait(100));
+  }
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 100000);
+  if (bench.stopped()) return conclude(bench);
+  int64_t worst = INT64_MIN;
+  for (const CommandRecord& command : bench.commands()) {
+    int target = static_cast<int>((command.word >> 52) & 0x3ff);
+    int k = target - 0x300;
+    if ((command.word >> 62) == 0 && k >= 0 && k < trials && k < static_cast<int>(beat_cycle.size()))
+      worst = std::max(worst, static_cast<int64_t>(command.presented) - static_cast<int64_t>(beat_cycle[k]));
+  }
+  bench.note("branch on a result: taken path released by t" + plus(worst) + " (target t+16)");
+  if (worst == INT64_MIN || worst > 16) bench.fail("branch target t+16 missed");
+  return conclude(bench);
+}
+
+// Round formation: last beat of a readout to both syndrome valids
+bool test_lat_round(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "lat_round", seed);
+  prepare(bench);
+  plan(bench, 0, 0, 10, 0.01, 0.01);
+  plan(bench, 1, 1, 10, 0.01, 0.01);
+  bench.fabric.set_latency(400, 400);  // readouts finish in tag order
+  std::vector<uint64_t> done;
+  std::vector<uint64_t> first_x, first_z;
+  bench.fabric.on_readout_done = [&](int, int, uint64_t cycle) { done.push_back(cycle); };
+  bool held_x = false, held_z = false;
+  bench.monitors.push_back([&](const SeqInputs& in, const SeqOutputs& out, uint64_t t) {
+    if (out.m_syn_x_tvalid && !held_x) first_x.push_back(t);
+    if (out.m_syn_z_tvalid && !held_z) first_z.push_back(t);
+    held_x = out.m_syn_x_tvalid && !in.m_syn_x_tready;
+    held_z = out.m_syn_z_tvalid && !in.m_syn_z_tready;
+  });
+  Program program;
+  program.experiment(0, 0, 10, 100, kPeriod);
+  program.experiment(1, 1, 10, 100, kPeriod);
+  program.add(halt());
+  execute(bench, program, 2, 100000);
+  if (bench.stopped()) return conclude(bench);
+  int64_t worst = INT64_MIN;
+  size_t n = std::min(done.size(), std::min(first_x.size(), first_z.size()));
+  for (size_t k = 0; k < n; ++k)
+    worst = std::max(worst, static_cast<int64_t>(std::max(first_x[k], first_z[k])) - static_cast<int64_t>(done[k]));
+  bench.note("round formation: both m_syn valids by t" + plus(worst) + " over " + std::to_string(n) +
+             " rounds (target t+8)");
+  if (n != 22 || worst > 8) bench.fail("round formation target t+8 missed or rounds missing");
+  return conclude(bench);
+}
+
+// Result: the later last status beat of an experiment to m_result_tvalid
+bool test_lat_result(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "lat_result", seed);
+  prepare(bench);
+  const int experiments = 4;
+  std::vector<uint64_t> last_x, last_z;
+  bench.decoder_x.on_status = [&](int, bool last, uint64_t cycle) { if (last) last_x.push_back(cycle); };
+  bench.decoder_z.on_status = [&](int, bool last, uint64_t cycle) { if (last) last_z.push_back(cycle); };
+  bench.decoder_x.delay = 150;
+  bench.decoder_z.delay = 90;
+  Program program;
+  for (int e = 0; e < experiments; ++e) {
+    plan(bench, e & 1, 0, kD, 0.01, 0.01);
+    program.experiment(e & 1, 0, kD, 100, kPeriod);
+  }
+  program.add(halt());
+  execute(bench, program, experiments, 200000);
+  if (bench.stopped()) return conclude(bench);
+  int64_t worst = INT64_MIN;
+  size_t n = std::min(bench.results().size(), std::min(last_x.size(), last_z.size()));
+  for (size_t k = 0; k < n; ++k)
+    worst = std::max(worst, static_cast<int64_t>(bench.results()[k].first_valid) -
+                                static_cast<int64_t>(std::max(last_x[k], last_z[k])));
+  bench.note("result: m_result_tvalid by t" + plus(worst) + " over " + std::to_string(n) +
+             " experiments (target t+16)");
+  if (n != experiments || worst > 16) bench.fail("result target t+16 missed or results missing");
+  return conclude(bench);
+}
+
+// ============================================================================
+// Registry and command line
+// ============================================================================
+void register_tests() {
+  auto& tests = test_registry();
+  auto add = [&tests](const char* name, TestFunction function) {
+    uint64_t seed = 1469598103934665603ull;
+    for (const char* c = name; *c; ++c) seed = (seed ^ static_cast<uint8_t>(*c)) * 1099511628211ull;
+    tests.push_back({name, function, seed & 0xffffff});
+  };
+  add("nop", test_nop);
+  add("start", test_start);
+  add("play", test_play);
+  add("cplay_true", test_cplay_true);
+  add("cplay_false", test_cplay_false);
+  add("cplay_unknown", test_cplay_unknown);
+  add("meas", test_meas);
+  add("wait", test_wait);
+  add("retime", test_retime);
+  add("loop_nested", test_loop_nested);
+  add("branch_always", test_branch_always);
+  add("branch_bit", test_branch_bit);
+  add("branch_logical", test_branch_logical);
+  add("end", test_end);
+  add("irq", test_irq);
+  add("halt", test_halt);
+  add("err_late", test_err_late);
+  add("err_slip", test_err_slip);
+  add("err_unexpected", test_err_unexpected);
+  add("err_duplicate", test_err_duplicate);
+  add("err_incomplete", test_err_incomplete);
+  add("err_order", test_err_order);
+  add("err_invalid", test_err_invalid);
+  add("prog_errors", test_prog_errors);
+  add("pslverr", test_pslverr);
+  add("abort", test_abort);
+  add("noise_z_reset", test_noise_z_reset);
+  add("noise_z_noreset", test_noise_z_noreset);
+  add("noise_x_reset", test_noise_x_reset);
+  add("noise_x_noreset", test_noise_x_noreset);
+  add("short_experiment", test_short_experiment);
+  add("back_to_back", test_back_to_back);
+  add("cmd_stall", test_cmd_stall);
+  add("result_stall", test_result_stall);
+  add("syn_stall", test_syn_stall);
+  add("tag_lap", test_tag_lap);
+  add("reset_mid_experiment", test_reset_mid_experiment);
+  add("first_cycle", test_first_cycle);
+  add("sr01", test_sr01);
+  add("sr02", test_sr02);
+  add("sr03", test_sr03);
+  add("sr04", test_sr04);
+  add("sr05", test_sr05);
+  add("lat_cond", test_lat_cond);
+  add("lat_branch", test_lat_branch);
+  add("lat_round", test_lat_round);
+  add("lat_result", test_lat_result);
+}
+
+bool starts_with(const std::string& text, const std::string& prefix) {
+  return text.compare(0, prefix.size(), prefix) == 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  register_tests();
+  Options options;
+  bool list = false;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    std::string body = starts_with(arg, "+") ? arg.substr(1) : arg;
+    if (starts_with(arg, "+verilator+")) options.args.push_back(arg);
+    else if (starts_with(body, "test=")) options.test = body.substr(5);
+    else if (starts_with(body, "seed=")) {
+      options.seed = std::strtoull(body.c_str() + 5, nullptr, 0);
+      options.seed_given = true;
+    } else if (starts_with(body, "watchdog=")) options.watchdog = std::atol(body.c_str() + 9);
+    else if (body == "verbose") options.verbose = 1;
+    else if (body == "list") list = true;
+    else {
+      std::printf("usage: tb [+test=NAME|all|A,B] [+seed=N] [+watchdog=N] [+verbose] [+list]\n");
+      return 2;
+    }
+  }
+  if (list) {
+    for (const TestEntry& entry : test_registry()) std::printf("%s\n", entry.name.c_str());
+    return 0;
+  }
+
+  std::vector<std::string> wanted;
+  size_t from = 0;
+  while (from <= options.test.size()) {
+    size_t comma = options.test.find(',', from);
+    if (comma == std::string::npos) comma = options.test.size();
+    wanted.push_back(options.test.substr(from, comma - from));
+    from = comma + 1;
+  }
+  int passed = 0, failed = 0;
+  for (const TestEntry& entry : test_registry()) {
+    bool chosen = false;
+    for (const std::string& name : wanted) chosen |= name == "all" || name == entry.name;
+    if (!chosen) continue;
+    uint64_t seed = options.seed_given ? options.seed : entry.seed;
+    auto begin = std::chrono::steady_clock::now();
+    bool ok = entry.function(options, seed);
+    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+    std::printf("%s %s (seed %" PRIu64 ", %.1f s)\n", ok ? "PASS" : "FAIL", entry.name.c_str(), seed, seconds);
+    std::fflush(stdout);
+    (ok ? passed : failed)++;
+  }
+  if (passed + failed == 0) {
+    std::printf("no test matches %s\n", options.test.c_str());
+    failed = 1;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
