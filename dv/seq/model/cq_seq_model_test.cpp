@@ -632,6 +632,58 @@ void test_abort() {
   CHECK((b.read(REG_STATUS) & 0x7) == 0, "idle");
 }
 
+// After HALT the final slot still waits for its trigger. An abort with no run
+// discards it, and it is formed at B + 3 as the closing entry.
+void test_abort_final() {
+  Bench b;
+  b.load({insn_start(0, false, false), insn_retime(20), insn_meas(0, 7, 1, 2, false), insn_meas(500, 8, 1, 2, true),
+          insn(OP_END), insn(OP_HALT)});
+  int64_t a = b.start_run();
+  while (b.now < a + 200) b.cycle();
+  CHECK((b.read(REG_STATUS) & 0x7) == 0x4, "halted with the experiment open");
+  int64_t bcycle = b.write(REG_CTRL, 2) + 1;
+  b.run(700);
+  CHECK(b.commands.size() == 1, "final trigger discarded");
+  CHECK(b.syn[1].size() == 2, "syndrome and closing beats");
+  if (b.syn[1].size() == 2) {
+    CHECK(b.syn[1][1].first_valid == bcycle + 6 && b.syn[1][1].user && b.syn[1][1].last, "closing at %lld, want %lld",
+          (long long)b.syn[1][1].first_valid, (long long)(bcycle + 6));
+  }
+  b.send_segment(0, b.now, 0, false, true, true);
+  b.send_segment(1, b.now, 0, false, true, true);
+  b.run(30);
+  CHECK(b.results.size() == 1 && Result::decode(b.results[0].word).aborted &&
+            Result::decode(b.results[0].word).rounds == 2,
+        "aborted result");
+}
+
+// A trigger presented in B and accepted later still goes out, and its
+// readout is unexpected. The discarded syndrome slot writes nothing and the
+// final slot closes the experiment.
+void test_abort_presented() {
+  Bench b;
+  b.cmd_ready = false;
+  b.load({insn_start(0, false, false), insn_retime(20), insn_meas(0, 7, 1, 2, false), insn_wait(10000),
+          insn_meas(0, 8, 1, 2, true), insn(OP_END), insn(OP_HALT)});
+  int64_t a = b.start_run();
+  while (b.now < a + 98) b.cycle();
+  int64_t bcycle = b.write(REG_CTRL, 2) + 1;
+  while (b.now < a + 150) b.cycle();
+  b.cmd_ready = true;
+  b.run(400);
+  CHECK(b.commands.size() == 1 && b.commands[0].first_valid == a + 24 && b.commands[0].cycle == a + 150,
+        "held trigger goes out");
+  CHECK(b.model.counters().unexpected == 288 && b.model.counters().late == 1, "unexpected %u late %u",
+        b.model.counters().unexpected, b.model.counters().late);
+  CHECK(b.syn[0].size() == 1 && b.syn[0][0].first_valid == bcycle + 7 && b.syn[0][0].last, "closing beat only");
+  b.send_segment(0, b.now, 0, false, true, true);
+  b.send_segment(1, b.now, 0, false, true, true);
+  b.run(30);
+  CHECK(b.results.size() == 1 && Result::decode(b.results[0].word).aborted &&
+            Result::decode(b.results[0].word).rounds == 1 && !Result::decode(b.results[0].word).timing,
+        "aborted result %016llx", b.results.empty() ? 0ull : (unsigned long long)b.results[0].word);
+}
+
 // ----------------------------------------------------------------------------
 // Refused accesses while running and with an experiment open
 // ----------------------------------------------------------------------------
@@ -856,7 +908,8 @@ int main() {
       {"unexpected", test_unexpected},     {"slip", test_slip},
       {"fifo_credit", test_fifo_credit},   {"in_flight", test_in_flight},
       {"frame_ready", test_frame_ready},   {"duplicate", test_duplicate},
-      {"reset", test_reset},
+      {"reset", test_reset},               {"abort_final", test_abort_final},
+      {"abort_presented", test_abort_presented},
   };
   int passed = 0, failed = 0;
   for (const Case& c : cases) {
