@@ -6,6 +6,8 @@ ROOT    := $(abspath $(SEQ_DIR)/../..)
 BUILD   ?= $(ROOT)/build/seq
 SHELL   := /bin/bash
 
+include $(ROOT)/tools/tools.mk
+
 # ----------------------------------------------------------------------------
 # Tools and options
 # ----------------------------------------------------------------------------
@@ -49,6 +51,7 @@ TB_HDRS       := $(wildcard $(SEQ_DIR)/tb/*.h)
 CXX_INCLUDES  := -I$(SEQ_DIR)/tb -I$(SEQ_DIR)/model -I$(ROOT)/dv/model
 
 RTL_BIN   := $(BUILD)/rtl/Vcq_sequencer
+SIM_BIN   := $(BUILD)/sim/Vcq_sequencer
 MODEL_BIN := $(BUILD)/model_only/seq_tb
 
 # ----------------------------------------------------------------------------
@@ -62,6 +65,15 @@ $(RTL_BIN): $(wildcard $(RTL_LIST)) $(RTL_FILES) $(ROOT)/rtl/cq_seq_defs.vh $(CH
 	  $(RTL_ARGS) $(CHECKERS) $(TB_SRCS) $(SEQ_MODEL_SRCS) $(DEC_MODEL_SRCS) \
 	  > $(BUILD)/rtl.build.log 2>&1 || (tail -40 $(BUILD)/rtl.build.log; exit 1)
 
+# The same testbench built by the simulator's Verilator-compatible front end
+$(SIM_BIN): $(wildcard $(RTL_LIST)) $(RTL_FILES) $(ROOT)/rtl/cq_seq_defs.vh $(CHECKERS) $(TB_SRCS) $(TB_HDRS) \
+            $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MODEL_SRCS) $(DEC_MODEL_HDRS)
+	@mkdir -p $(BUILD)/sim
+	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) --top-module cq_sequencer --Mdir $(BUILD)/sim \
+	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SEQ_RTL" \
+	  $(RTL_ARGS) $(CHECKERS) $(TB_SRCS) $(SEQ_MODEL_SRCS) $(DEC_MODEL_SRCS) \
+	  > $(BUILD)/sim.build.log 2>&1 || (tail -40 $(BUILD)/sim.build.log; exit 1)
+
 # The agents against the model alone, without the RTL
 $(MODEL_BIN): $(TB_SRCS) $(TB_HDRS) $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MODEL_SRCS) $(DEC_MODEL_HDRS)
 	@mkdir -p $(dir $@)
@@ -70,15 +82,21 @@ $(MODEL_BIN): $(TB_SRCS) $(TB_HDRS) $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MO
 # ----------------------------------------------------------------------------
 # Entry points
 # ----------------------------------------------------------------------------
-.PHONY: build build-model test test-model list clean
+.PHONY: build build-model build-sim test test-model test-sim list clean
 
 build: $(RTL_BIN)
 build-model: $(MODEL_BIN)
+build-sim: $(SIM_BIN)
 
 # One build, then every test (or TEST=name SEED=n); the log keeps the exit code
 test: $(RTL_BIN)
 	@mkdir -p $(BUILD)/logs
 	@cd $(BUILD)/logs && $(RTL_BIN) $(RUN_FLAGS) +test=$(TEST) $(SEED_ARG) $(EXTRA) 2>&1 | tee $(BUILD)/logs/$(TEST).log; \
+	  exit $${PIPESTATUS[0]}
+
+test-sim: $(SIM_BIN)
+	@mkdir -p $(BUILD)/logs
+	@cd $(BUILD)/logs && $(SIM_BIN) $(RUN_FLAGS) +test=$(TEST) $(SEED_ARG) $(EXTRA) 2>&1 | tee $(BUILD)/logs/sim_$(TEST).log; \
 	  exit $${PIPESTATUS[0]}
 
 test-model: $(MODEL_BIN)

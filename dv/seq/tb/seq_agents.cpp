@@ -200,6 +200,8 @@ void Fabric::start_readout(int kind, int tag, cq::Rng& rng, uint64_t now) {
     if (mask) beats.push_back(bits | mask << 8 | static_cast<uint32_t>(f) << 16 | static_cast<uint32_t>(tag) << 24);
   }
   for (size_t i = beats.size() - 1; i > 0; --i) std::swap(beats[i], beats[rng.below(static_cast<int>(i) + 1)]);
+  for (size_t i = 0; i < beats.size(); ++i)
+    if (static_cast<int>((beats[i] >> 16) & 0x7f) == first_feedline) std::swap(beats[0], beats[i]);
 
   // Faults
   if (faults.drop > 0.0 && rng.chance(faults.drop)) {

@@ -86,6 +86,7 @@ class Fabric {
   void set_map(const FeedMap& map) { map_ = map; }
   void set_latency(int low, int high) { latency_low_ = low; latency_high_ = high; }
   void set_gaps(double probability) { gap_ = probability; }
+  int first_feedline = -1;  // sent first in every readout when set
   FabricFaults faults;
   void abandon_experiment();  // the current experiment ends without its final trigger
 

@@ -408,10 +408,11 @@ bool SeqBench::finish_program(int results, uint64_t max_cycles) {
                fabric.idle() && decoder_x.idle() && decoder_z.idle();
       },
       max_cycles, "program end and " + std::to_string(results) + " results");
-  if (!ok && watchdog_fired_) {
-    note("at the watchdog: " + std::to_string(results_.size()) + " results, status " + hex(status, 8) +
-         ", fabric " + (fabric.idle() ? "idle" : "busy") + ", frames X " + (decoder_x.idle() ? "idle" : "pending") +
-         ", frames Z " + (decoder_z.idle() ? "idle" : "pending"));
+  if (!ok) {
+    if (watchdog_fired_)
+      note("at the watchdog: " + std::to_string(results_.size()) + " results, status " + hex(status, 8) +
+           ", fabric " + (fabric.idle() ? "idle" : "busy") + ", frames X " + (decoder_x.idle() ? "idle" : "pending") +
+           ", frames Z " + (decoder_z.idle() ? "idle" : "pending"));
     return false;
   }
   run_cycles(50);

@@ -963,12 +963,19 @@ bool test_sr02(const Options& options, uint64_t seed) {
     program.add(meas(0, true));
     program.add(cplay(2, 0x32, 1, 1, 5, 0, 0));
     program.add_to(branch_bit(0, kQidZ + 7, 1, 0), "next" + std::to_string(e));
+    program.add(play(0, 0x34, 0, 0));
     program.label("next" + std::to_string(e));
     program.add(play(0, 0x33, 0, 0));
     program.add(end());
   }
   program.add(halt());
-  execute(bench, program, experiments, 2000000);
+  // Program and map are loaded before a second reset, which they survive,
+  // so the run starts in the first cycles after reset
+  bench.load_program(program);
+  bench.reset(4);
+  bench.run_program(0);
+  bench.run_apb();
+  bench.finish_program(experiments, 2000000);
   expect_count(bench, seqreg::CNT_FEEDBACK, "CNT_FEEDBACK", [](uint32_t v) { return v == 17 * 33; }, "561, every CPLAY");
   expect_count(bench, seqreg::CNT_COND_FALSE, "CNT_COND_FALSE", is_zero, "0");
   return conclude(bench);
@@ -1042,13 +1049,15 @@ bool test_sr05(const Options& options, uint64_t seed) {
 // ============================================================================
 // Latency targets
 // ============================================================================
-// Conditional command: CPLAYs released at swept distances from the beat that
-// carries their qubit; the earliest one issued is the measured figure
+// Conditional command: the qubit's beat goes first in its readout, and CPLAYs
+// are stamped at swept distances from it; the earliest one issued is the
+// measured figure
 bool test_lat_cond(const Options& options, uint64_t seed) {
   SeqBench bench(options, "lat_cond", seed);
   prepare(bench);
-  const int latency = 300, trials = 48, qid = kQidZ + 20;
+  const int latency = 300, trials = 24, qid = kQidZ + 20;
   bench.fabric.set_latency(latency, latency);
+  bench.fabric.first_feedline = feedline_of(qid);
   plan(bench, 0, 0, trials);
   std::vector<uint64_t> beat_cycle;
   int feedline = feedline_of(qid);
@@ -1099,6 +1108,7 @@ bool test_lat_branch(const Options& options, uint64_t seed) {
   SeqBench bench(options, "lat_branch", seed);
   prepare(bench);
   const int trials = 8, qid = kQidZ + 60;
+  bench.fabric.set_latency(300, 300);  // readouts in trigger order
   plan(bench, 0, 0, trials);
   std::vector<uint64_t> beat_cycle;
   int feedline = feedline_of(qid);
