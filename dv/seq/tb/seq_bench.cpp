@@ -34,7 +34,7 @@ std::string bit(bool value) { return value ? "1" : "0"; }
 SeqBench::SeqBench(const Options& options, const std::string& test, uint64_t seed)
     : options_(options), test_(test), seed_(seed), rng_(seed * 0x9e3779b97f4a7c15ull + 29) {
   dut_ = make_dut(options, seed);
-  if (reference_is_separate()) ref_ = make_reference();
+  if (reference_is_separate()) ref_ = make_reference(options);
   decoder_x.ready.set(ReadyGen::Always);
   decoder_z.ready.set(ReadyGen::Always);
 }

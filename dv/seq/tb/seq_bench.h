@@ -24,13 +24,14 @@ struct Options {
   uint64_t seed = 1;
   bool seed_given = false;
   int verbose = 0;
+  bool trace = false;             // model event trace on stderr
   long watchdog = 0;              // 0: the test's own limit
   std::vector<std::string> args;  // for the Verilator context
 };
 
 // Devices: the RTL (or the model in a model-only build) and the reference
 std::unique_ptr<SeqDevice> make_dut(const Options& options, uint64_t seed);
-std::unique_ptr<SeqDevice> make_reference();
+std::unique_ptr<SeqDevice> make_reference(const Options& options);
 bool reference_is_separate();
 
 // ----------------------------------------------------------------------------

@@ -20,7 +20,7 @@ namespace {
 // values on the outputs and resets the model at its edge.
 class ModelDevice : public SeqDevice {
  public:
-  ModelDevice() : model_(cqseq::Params{}) {}
+  explicit ModelDevice(bool trace) : model_(cqseq::Params{}) { model_.set_trace(trace); }
 
   void apply(const SeqInputs& in) override {
     in_reset_ = !in.rst_n;
@@ -188,8 +188,12 @@ std::unique_ptr<SeqDevice> make_dut(const Options& options, uint64_t seed) {
 bool reference_is_separate() { return true; }
 #else
 // The model-only build runs the agents against the model alone
-std::unique_ptr<SeqDevice> make_dut(const Options&, uint64_t) { return std::unique_ptr<SeqDevice>(new ModelDevice); }
+std::unique_ptr<SeqDevice> make_dut(const Options& options, uint64_t) {
+  return std::unique_ptr<SeqDevice>(new ModelDevice(options.trace));
+}
 bool reference_is_separate() { return false; }
 #endif
 
-std::unique_ptr<SeqDevice> make_reference() { return std::unique_ptr<SeqDevice>(new ModelDevice); }
+std::unique_ptr<SeqDevice> make_reference(const Options& options) {
+  return std::unique_ptr<SeqDevice>(new ModelDevice(options.trace));
+}

@@ -687,7 +687,7 @@ bool test_pslverr(const Options& options, uint64_t seed) {
 }
 
 // ============================================================================
-// Abort and program errors in mid-experiment
+// Abort in mid-experiment
 // ============================================================================
 bool test_abort(const Options& options, uint64_t seed) {
   SeqBench bench(options, "abort", seed);
@@ -928,7 +928,7 @@ bool test_sr01(const Options& options, uint64_t seed) {
   Program program;
   program.add(start(100, 0, 0));
   program.add(loop(6));
-  program.add(meas(0, false));  // five in one cycle: the fifth slips for a whole latency
+  program.add(meas(0, false));  // six at one stamp: the fifth waits a whole latency for a slot
   program.add(endloop());
   program.add(wait(3000));
   program.add(loop(rounds - 6));
@@ -1283,9 +1283,10 @@ int main(int argc, char** argv) {
       options.seed_given = true;
     } else if (starts_with(body, "watchdog=")) options.watchdog = std::atol(body.c_str() + 9);
     else if (body == "verbose") options.verbose = 1;
+    else if (body == "trace") options.trace = true;
     else if (body == "list") list = true;
     else {
-      std::printf("usage: tb [+test=NAME|all|A,B] [+seed=N] [+watchdog=N] [+verbose] [+list]\n");
+      std::printf("usage: tb [+test=NAME|all|A,B] [+seed=N] [+watchdog=N] [+verbose] [+trace] [+list]\n");
       return 2;
     }
   }
