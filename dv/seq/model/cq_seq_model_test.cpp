@@ -128,7 +128,8 @@ struct Bench {
     in.cmd_tready = cmd_ready;
     in.syn_x_tready = in.syn_z_tready = syn_ready;
     in.result_tready = result_ready;
-    if (!beats.empty() && beats.front().first <= now) {
+    bool fabric_beat = !beats.empty() && beats.front().first <= now;
+    if (fabric_beat) {
       in.meas_tvalid = true;
       in.meas_tdata = beats.front().second;
     }
@@ -142,7 +143,7 @@ struct Bench {
     Outputs out = model.outputs(in);
     last = out;
 
-    if (in.meas_tvalid && out.meas_tready) beats.pop_front();
+    if (fabric_beat && out.meas_tready) beats.pop_front();
     for (int type : {0, 1}) {
       bool valid = type ? in.frame_x_tvalid : in.frame_z_tvalid;
       bool ready = type ? out.frame_x_tready : out.frame_z_tready;
