@@ -203,11 +203,10 @@ Offset Name             Type  Reset        Fields
 0x168  SNAP_X_EXP       RO    0            as SNAP_Z_EXP
 ====== ================ ===== ============ ======================================
 
-The read registers of the two RAM windows (PROG_RDATA, MAP_RDATA) show the
-word at the window's address from the second cycle after the address last
-changed, by a write of the address register or by the increment of a data
-write. An APB access takes at least two cycles, so a read that follows the
-address write in the next access always sees the new word. Counters are 32
+A write of PROG_ADDR or MAP_ADDR reads the word at the new address into
+PROG_RDATA or MAP_RDATA, where it can be read from the second cycle after the
+write, so a read in the next APB access sees it. A data write that increments
+the address does not update the read registers. Counters are 32
 bits and wrap. A counter event in the same cycle as a write to CNT_CLEAR is
 not counted.
 

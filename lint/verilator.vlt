@@ -21,3 +21,10 @@ lint_off -rule DECLFILENAME -file "*/asap7_macro_stubs.v"
 lint_off -rule VARHIDDEN -file "*rtl/cq_peeler.v" -match "*'node_addr'"
 lint_off -rule VARHIDDEN -file "*rtl/cq_peel_forest.v" -match "*'node_addr'"
 lint_off -rule VARHIDDEN -file "*rtl/cq_engine_layout.vh" -match "*'pack_entry'"
+
+// ----------------------------------------------------------------------------
+// Sequencer abort request
+// ----------------------------------------------------------------------------
+// The abort request keeps the register's name. Verilator only renames the
+// symbol in the C++ model that it writes.
+lint_off -rule SYMRSVDWORD -file "*rtl/cq_seq_*.v" -match "*abort*"

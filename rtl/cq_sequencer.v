@@ -64,140 +64,140 @@ module cq_sequencer #(
   // ==========================================================================
 
   // control and status
-  wire                     run;
-  wire                     abort;
-  wire [     SEQ_PC_W-1:0] start_pc;
-  wire [SEQ_TIMEOUT_W-1:0] round_timeout;
-  wire                     core_running;
-  wire                     core_busy;
-  wire                     core_error_halt;
-  wire                     exp_open;
-  wire [     SEQ_PC_W-1:0] core_pc;
-  wire [    SEQ_EXP_W-1:0] experiments;
-  wire [     SEQ_PC_W-1:0] error_pc;
-  wire [              1:0] error_cause;
+  wire                       run;
+  wire                       abort;
+  wire [       SEQ_PC_W-1:0] start_pc;
+  wire [  SEQ_TIMEOUT_W-1:0] round_timeout;
+  wire                       core_running;
+  wire                       core_busy;
+  wire                       core_error_halt;
+  wire                       exp_open;
+  wire [       SEQ_PC_W-1:0] core_pc;
+  wire [      SEQ_EXP_W-1:0] experiments;
+  wire [       SEQ_PC_W-1:0] error_pc;
+  wire [                1:0] error_cause;
 
   // program RAM window
-  wire                     prog_we;
-  wire                     prog_re;
-  wire [     SEQ_PC_W-1:0] prog_addr;
-  wire [       INSN_W-1:0] prog_wdata;
-  wire                     prog_rvalid;
-  wire [       INSN_W-1:0] prog_rdata;
+  wire                       prog_we;
+  wire                       prog_re;
+  wire [       SEQ_PC_W-1:0] prog_addr;
+  wire [         INSN_W-1:0] prog_wdata;
+  wire                       prog_rvalid;
+  wire [         INSN_W-1:0] prog_rdata;
 
   // map RAM window
-  wire                     map_we;
-  wire                     map_re;
-  wire [SEQ_FEEDLINE_W-1:0] map_addr;
-  wire [        MAP_W-1:0] map_wdata;
-  wire                     map_rvalid;
-  wire [        MAP_W-1:0] map_rdata;
+  wire                       map_we;
+  wire                       map_re;
+  wire [ SEQ_FEEDLINE_W-1:0] map_addr;
+  wire [          MAP_W-1:0] map_wdata;
+  wire                       map_rvalid;
+  wire [          MAP_W-1:0] map_rdata;
 
   // time and queue
-  wire [   SEQ_TIME_W-1:0] now;
-  wire                     push_valid;
-  wire [   SEQ_TIME_W-1:0] push_time;
-  wire [   CMD_BODY_W-1:0] push_body;
-  wire [       COND_W-1:0] push_cond;
-  wire [              6:0] queue_count;
-  wire                     flush;
+  wire [     SEQ_TIME_W-1:0] now;
+  wire                       push_valid;
+  wire [     SEQ_TIME_W-1:0] push_time;
+  wire [     CMD_BODY_W-1:0] push_body;
+  wire [         COND_W-1:0] push_cond;
+  wire [                6:0] queue_count;
+  wire                       flush;
 
   // trigger reports
-  wire                     trig_valid;
-  wire [    SEQ_TAG_W-1:0] trig_tag;
-  wire                     trig_late;
+  wire                       trig_valid;
+  wire [      SEQ_TAG_W-1:0] trig_tag;
+  wire                       trig_late;
 
   // slot allocation
-  wire                     alloc_valid;
-  wire [    SEQ_TAG_W-1:0] alloc_tag;
-  wire                     alloc_final;
-  wire                     alloc_first;
-  wire                     alloc_slip;
-  wire                     alloc_basis;
-  wire                     alloc_mode;
-  wire [    SEQ_EXP_W-1:0] alloc_exp;
+  wire                       alloc_valid;
+  wire [      SEQ_TAG_W-1:0] alloc_tag;
+  wire                       alloc_final;
+  wire                       alloc_first;
+  wire                       alloc_slip;
+  wire                       alloc_basis;
+  wire                       alloc_mode;
+  wire [      SEQ_EXP_W-1:0] alloc_exp;
   wire [SEQ_ROUND_SLOTS-1:0] slot_busy;
-  wire                     close_valid;
-  wire                     close_first;
-  wire                     close_basis;
-  wire                     close_mode;
-  wire [    SEQ_EXP_W-1:0] close_exp;
+  wire                       close_valid;
+  wire                       close_first;
+  wire                       close_basis;
+  wire                       close_mode;
+  wire [      SEQ_EXP_W-1:0] close_exp;
 
   // condition reads of the latest-result table
-  wire [    SEQ_QID_W-1:0] core_rd_qid;
-  wire                     core_rd_valid;
-  wire                     core_rd_value;
-  wire [   SEQ_RTAG_W-1:0] core_rd_rtag;
-  wire [    SEQ_QID_W-1:0] queue_rd_qid;
-  wire                     queue_rd_valid;
-  wire                     queue_rd_value;
-  wire [   SEQ_RTAG_W-1:0] queue_rd_rtag;
+  wire [      SEQ_QID_W-1:0] core_rd_qid;
+  wire                       core_rd_valid;
+  wire                       core_rd_value;
+  wire [     SEQ_RTAG_W-1:0] core_rd_rtag;
+  wire [      SEQ_QID_W-1:0] queue_rd_qid;
+  wire                       queue_rd_valid;
+  wire                       queue_rd_value;
+  wire [     SEQ_RTAG_W-1:0] queue_rd_rtag;
 
   // formation entries
-  wire                     form_valid;
-  wire                     form_ready;
-  wire [              1:0] form_kind;
-  wire                     form_discarded;
-  wire                     form_first;
-  wire                     form_basis;
-  wire                     form_mode;
-  wire                     form_timing;
-  wire                     form_incomplete;
-  wire [    SEQ_EXP_W-1:0] form_exp;
-  wire [SEQ_SLOT_BITS-1:0] form_value;
-  wire [SEQ_SLOT_BITS-1:0] form_arrived;
+  wire                       form_valid;
+  wire                       form_ready;
+  wire [                1:0] form_kind;
+  wire                       form_discarded;
+  wire                       form_first;
+  wire                       form_basis;
+  wire                       form_mode;
+  wire                       form_timing;
+  wire                       form_incomplete;
+  wire [      SEQ_EXP_W-1:0] form_exp;
+  wire [  SEQ_SLOT_BITS-1:0] form_value;
+  wire [  SEQ_SLOT_BITS-1:0] form_arrived;
 
   // rounds into the FIFOs
-  wire                     round_valid;
-  wire [      ROUND_W-1:0] round_x;
-  wire [      ROUND_W-1:0] round_z;
-  wire                     round_skip;
-  wire                     exp_closed;
-  wire [      ROUND_W-1:0] fifo_x_tdata;
-  wire [      ROUND_W-1:0] fifo_z_tdata;
-  wire [ FIFO_COUNT_W-1:0] fifo_x_count;
-  wire [ FIFO_COUNT_W-1:0] fifo_z_count;
-  wire                     pop_x;
-  wire                     pop_z;
+  wire                       round_valid;
+  wire [        ROUND_W-1:0] round_x;
+  wire [        ROUND_W-1:0] round_z;
+  wire                       round_skip;
+  wire                       exp_closed;
+  wire [        ROUND_W-1:0] fifo_x_tdata;
+  wire [        ROUND_W-1:0] fifo_z_tdata;
+  wire [   FIFO_COUNT_W-1:0] fifo_x_count;
+  wire [   FIFO_COUNT_W-1:0] fifo_z_count;
+  wire                       pop_x;
+  wire                       pop_z;
 
   // raw logical to the tracker
-  wire                     raw_valid;
-  wire [    SEQ_EXP_W-1:0] raw_exp;
-  wire                     raw_logical;
-  wire                     raw_aborted;
-  wire                     raw_basis;
-  wire                     raw_timing;
-  wire                     raw_readout;
-  wire [ SEQ_ROUNDS_W-1:0] raw_rounds;
-  wire                     result_joined;
+  wire                       raw_valid;
+  wire [      SEQ_EXP_W-1:0] raw_exp;
+  wire                       raw_logical;
+  wire                       raw_aborted;
+  wire                       raw_basis;
+  wire                       raw_timing;
+  wire                       raw_readout;
+  wire [   SEQ_ROUNDS_W-1:0] raw_rounds;
+  wire                       result_joined;
 
   // logical conditions
-  wire                     lq_type;
-  wire [    SEQ_EXP_W-1:0] lq_exp;
-  wire [   SEQ_NSEG_W-1:0] lq_segments;
-  wire                     lq_known;
-  wire                     lq_value;
+  wire                       lq_type;
+  wire [      SEQ_EXP_W-1:0] lq_exp;
+  wire [     SEQ_NSEG_W-1:0] lq_segments;
+  wire                       lq_known;
+  wire                       lq_value;
 
   // frame snapshots
-  wire                     snap_type;
-  wire [              3:0] snap_word;
-  wire [             31:0] snap_rdata;
+  wire                       snap_type;
+  wire [                3:0] snap_word;
+  wire [               31:0] snap_rdata;
 
   // counted events
-  wire                     ev_cmd;
-  wire                     ev_late;
-  wire                     ev_feedback_late;
-  wire                     ev_cond_false;
-  wire                     ev_slip;
-  wire [              3:0] ev_unexpected;
-  wire [              3:0] ev_duplicate;
-  wire                     ev_incomplete;
-  wire                     ev_round;
-  wire                     ev_result;
-  wire                     ev_order;
-  wire [              1:0] ev_invalid;
-  wire                     ev_program_error;
-  wire                     ev_program_irq;
+  wire                       ev_cmd;
+  wire                       ev_late;
+  wire                       ev_feedback_late;
+  wire                       ev_cond_false;
+  wire                       ev_slip;
+  wire [                3:0] ev_unexpected;
+  wire [                3:0] ev_duplicate;
+  wire                       ev_incomplete;
+  wire                       ev_round;
+  wire                       ev_result;
+  wire                       ev_order;
+  wire [                1:0] ev_invalid;
+  wire                       ev_program_error;
+  wire                       ev_program_irq;
 
   // ==========================================================================
   // Registers
