@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, tests, synthesis lint and synthesis of cq_decoder
+# Makefile : lint, tests, synthesis lint and synthesis of both blocks
 # ============================================================================
 
 include tools/tools.mk
@@ -28,6 +28,15 @@ PARAMS_d17      := D=17 CHECK_TYPE=0
 PARAMS_d3       := D=3 CHECK_TYPE=0
 PARAMS_d5       := D=5 CHECK_TYPE=0
 PARAMS_d5_xcheck := D=5 CHECK_TYPE=1
+
+# Sequencer: its own top and file lists, linted and elaborated beside the
+# decoder
+SEQ_TOP         := cq_sequencer
+SEQ_LIST        := rtl/cq_sequencer.f
+SEQ_ASAP7_LIST  := rtl/cq_sequencer_asap7.f
+SEQ_BUILDS      := seq_d17 seq_d5
+PARAMS_seq_d17  := D=17
+PARAMS_seq_d5   := D=5
 
 # ----------------------------------------------------------------------------
 # Open lint tools
@@ -77,7 +86,9 @@ endef
 .PHONY: ci tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal equiv coverage mutants elab synth clean help \
         pnr pnr-unit gate gate-smoke gate-reset \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
-        lint-verilator-asap7 lint-slang-asap7 elab-asap7
+        lint-verilator-asap7 lint-slang-asap7 elab-asap7 lint-v2005-seq \
+        $(SEQ_BUILDS:%=lint-verilator-%) $(SEQ_BUILDS:%=lint-slang-%) $(SEQ_BUILDS:%=elab-%) \
+        lint-verilator-seq_asap7 lint-slang-seq_asap7 elab-seq_asap7
 
 help:
 	@echo "make lint   Verilator and slang lint of every shipped build, Verible format and lint"
@@ -113,7 +124,7 @@ tools-check:
 # ============================================================================
 # Lint
 # ============================================================================
-lint: lint-verilator lint-slang lint-format lint-verible lint-v2005
+lint: lint-verilator lint-slang lint-format lint-verible lint-v2005 lint-v2005-seq
 
 # The RTL is Verilog-2005. Icarus in that mode refuses SystemVerilog while
 # it parses, so the small D = 3 build serves for all of them, because the
@@ -127,8 +138,58 @@ lint-v2005:
 	  $$(grep '^rtl/.*\.v$$' $(RTL_LIST)) > $(LINT_DIR)/v2005_d3.log 2>&1 \
 	  || { cat $(LINT_DIR)/v2005_d3.log; exit 1; }
 
-lint-verilator: $(BUILDS:%=lint-verilator-%) lint-verilator-asap7
-lint-slang: $(BUILDS:%=lint-slang-%) lint-slang-asap7
+lint-verilator: $(BUILDS:%=lint-verilator-%) lint-verilator-asap7 \
+                $(SEQ_BUILDS:%=lint-verilator-%) lint-verilator-seq_asap7
+lint-slang: $(BUILDS:%=lint-slang-%) lint-slang-asap7 \
+            $(SEQ_BUILDS:%=lint-slang-%) lint-slang-seq_asap7
+
+lint-v2005-seq:
+	$(call require_tools,$(IVERILOG))
+	$(call require_files,$(SEQ_LIST))
+	@mkdir -p $(LINT_DIR)
+	@echo "verilog-2005 elaboration seq_d17 ($(PARAMS_seq_d17))"
+	@$(IVERILOG) -g2005 -o /dev/null -s $(SEQ_TOP) -I rtl $(addprefix -P$(SEQ_TOP).,$(PARAMS_seq_d17)) \
+	  $$(grep '^rtl/.*\.v$$' $(SEQ_LIST)) > $(LINT_DIR)/v2005_seq_d17.log 2>&1 \
+	  || { cat $(LINT_DIR)/v2005_seq_d17.log; exit 1; }
+
+$(SEQ_BUILDS:%=lint-verilator-%): lint-verilator-%:
+	$(call require_tools,$(VERILATOR))
+	$(call require_files,$(SEQ_LIST) $(VERILATOR_WAIVERS))
+	@mkdir -p $(LINT_DIR)
+	@echo "verilator lint $* ($(PARAMS_$*))"
+	@$(VERILATOR) --lint-only -Wall --top-module $(SEQ_TOP) $(VERILATOR_WAIVERS) \
+	  $(addprefix -G,$(PARAMS_$*)) -f $(SEQ_LIST) > $(LINT_DIR)/verilator_$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/verilator_$*.log; exit 1; }
+
+$(SEQ_BUILDS:%=lint-slang-%): lint-slang-%:
+	$(call require_tools,$(SLANG))
+	$(call require_files,$(SEQ_LIST) $(SLANG_WAIVERS))
+	@mkdir -p $(LINT_DIR)
+	@echo "slang $* ($(PARAMS_$*))"
+	@$(SLANG) --quiet -Werror --top $(SEQ_TOP) -f $(SLANG_WAIVERS) $(addprefix -G ,$(PARAMS_$*)) \
+	  -f $(SEQ_LIST) > $(LINT_DIR)/slang_$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/slang_$*.log; exit 1; }
+
+lint-verilator-seq_asap7: $(MACRO_STUBS)
+	$(call require_tools,$(VERILATOR))
+	$(call require_files,$(SEQ_ASAP7_LIST) $(VERILATOR_WAIVERS))
+	$(call require_macros)
+	@mkdir -p $(LINT_DIR)
+	@echo "verilator lint sequencer asap7 view ($(PARAMS_seq_d17))"
+	@$(VERILATOR) --lint-only -Wall --top-module $(SEQ_TOP) $(VERILATOR_WAIVERS) \
+	  $(addprefix -G,$(PARAMS_seq_d17)) -f $(SEQ_ASAP7_LIST) $(MACRO_STUBS) \
+	  > $(LINT_DIR)/verilator_seq_asap7.log 2>&1 \
+	  || { cat $(LINT_DIR)/verilator_seq_asap7.log; exit 1; }
+
+lint-slang-seq_asap7: $(MACRO_STUBS)
+	$(call require_tools,$(SLANG))
+	$(call require_files,$(SEQ_ASAP7_LIST) $(SLANG_WAIVERS))
+	$(call require_macros)
+	@mkdir -p $(LINT_DIR)
+	@echo "slang sequencer asap7 view ($(PARAMS_seq_d17))"
+	@$(SLANG) --quiet -Werror --top $(SEQ_TOP) -f $(SLANG_WAIVERS) $(addprefix -G ,$(PARAMS_seq_d17)) \
+	  -f $(SEQ_ASAP7_LIST) $(MACRO_STUBS) > $(LINT_DIR)/slang_seq_asap7.log 2>&1 \
+	  || { cat $(LINT_DIR)/slang_seq_asap7.log; exit 1; }
 
 $(BUILDS:%=lint-verilator-%): lint-verilator-%:
 	$(call require_tools,$(VERILATOR))
@@ -251,7 +312,28 @@ perf-%:
 # ============================================================================
 ELAB_DIR := $(BUILD_DIR)/elab
 
-elab: $(BUILDS:%=elab-%) elab-asap7
+elab: $(BUILDS:%=elab-%) elab-asap7 $(SEQ_BUILDS:%=elab-%) elab-seq_asap7
+
+$(SEQ_BUILDS:%=elab-%): elab-%:
+	$(call require_tools,$(SYNTH))
+	$(call require_files,$(SEQ_LIST))
+	@mkdir -p $(ELAB_DIR)
+	@echo "synthesis lint $* ($(PARAMS_$*))"
+	@$(SYNTH_LINT) --top $(SEQ_TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(SEQ_LIST) \
+	  > $(ELAB_DIR)/$*.log 2>&1 \
+	  || { cat $(ELAB_DIR)/$*.log; exit 1; }
+
+elab-seq_asap7: $(MACRO_STUBS)
+	$(call require_tools,$(SYNTH))
+	$(call require_macros)
+	$(call require_files,$(SEQ_ASAP7_LIST))
+	@mkdir -p $(ELAB_DIR)
+	@echo "synthesis lint sequencer asap7 view ($(PARAMS_seq_d17)), macros as black boxes"
+	@$(SYNTH_LINT) --top $(SEQ_TOP) $(addprefix -G ,$(PARAMS_seq_d17)) -f $(SEQ_ASAP7_LIST) \
+	  $(SYNTH_LINT_MODEL) $(MACRO_STUBS) \
+	  $(addprefix $(SYNTH_LINT_BLACKBOX) ,$(ASAP7_MACROS)) \
+	  > $(ELAB_DIR)/seq_asap7.log 2>&1 \
+	  || { cat $(ELAB_DIR)/seq_asap7.log; exit 1; }
 
 $(BUILDS:%=elab-%): elab-%:
 	$(call require_tools,$(SYNTH))
