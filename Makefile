@@ -88,7 +88,7 @@ endef
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7 lint-v2005-seq \
         $(SEQ_BUILDS:%=lint-verilator-%) $(SEQ_BUILDS:%=lint-slang-%) $(SEQ_BUILDS:%=elab-%) \
-        lint-verilator-seq_asap7 lint-slang-seq_asap7 elab-seq_asap7
+        lint-verilator-seq_asap7 lint-slang-seq_asap7 elab-seq_asap7 synth-seq
 
 help:
 	@echo "make lint   Verilator and slang lint of every shipped build, Verible format and lint"
@@ -96,6 +96,7 @@ help:
 	@echo "make perf   throughput, latency, burst and low-weight targets at D=17"
 	@echo "make elab   synthesis lint: latches, loops, undriven and multiple drivers"
 	@echo "make synth  synthesis at D=17 with four engines, ASAP7 slow corner"
+	@echo "make synth-seq  synthesis of the sequencer at D=17, ASAP7 slow corner"
 	@echo "make pnr    layout and equivalence of the stable units (UNIT=NAME for one)"
 	@echo "make gate   decoder netlist: smoke test and reset from unknown state"
 	@echo "make formal    SymbiYosys proofs at D=3"
@@ -386,6 +387,30 @@ synth:
 	  --slice-instance $(SYNTH_SLICE_INSTANCE) --slice-macro-limit $(SYNTH_SLICE_MACROS) \
 	  --macro-limit $(SYNTH_DESIGN_MACROS) \
 	  | tee $(SYNTH_DIR)/summary.rpt
+
+# The sequencer is synthesized whole at full size, with its own
+# constraints. Its macro limit is the design's.
+SEQ_SYNTH_DIR    := $(BUILD_DIR)/synth_seq
+SEQ_SYNTH_PARAMS := D=17 NUM_FEEDLINES=80
+SEQ_SYNTH_SDC    := syn/cq_sequencer.sdc
+
+synth-seq:
+	$(call require_tools,$(SYNTH) $(PYTHON))
+	$(call require_macros)
+	$(call require_files,$(SEQ_ASAP7_LIST) $(SEQ_SYNTH_SDC) $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS))
+	@mkdir -p $(SEQ_SYNTH_DIR)
+	@echo "synthesis of $(SEQ_TOP) ($(SEQ_SYNTH_PARAMS)), log in $(SEQ_SYNTH_DIR)/synth.log"
+	@SYN_TOP=$(SEQ_TOP) SYN_FILELIST=$(SEQ_ASAP7_LIST) SYN_PARAMS="$(SEQ_SYNTH_PARAMS)" \
+	  SYN_LIBS="$(ASAP7_WC_LIBS)" SYN_MACRO_LIBS="$(ASAP7_MACRO_LIBS)" \
+	  SYN_MACROS="$(ASAP7_MACROS)" SYN_DONT_USE="$(ASAP7_DONT_USE)" \
+	  SYN_SDC=$(SEQ_SYNTH_SDC) SYN_OUT=$(SEQ_SYNTH_DIR) SYN_THREADS=$(SYNTH_THREADS) \
+	  $(SYNTH_RUN) $(SEQ_SYNTH_DIR)/synth.run.json $(SYNTH_SCRIPT) \
+	  > $(SEQ_SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -n 40 $(SEQ_SYNTH_DIR)/synth.log; echo "error: synthesis failed"; exit 1; }
+	@$(PYTHON) $(SYNTH_REPORT) --out $(SEQ_SYNTH_DIR) --top $(SEQ_TOP) --log $(SEQ_SYNTH_DIR)/synth.log \
+	  --liberty $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS) --macros $(ASAP7_MACROS) \
+	  --macro-limit $(SYNTH_DESIGN_MACROS) --worst-paths 10 \
+	  | tee $(SEQ_SYNTH_DIR)/summary.rpt
 
 # ============================================================================
 # Layout
