@@ -21,3 +21,10 @@ lint_off -rule DECLFILENAME -file "*/asap7_macro_stubs.v"
 lint_off -rule VARHIDDEN -file "*rtl/cq_peeler.v" -match "*'node_addr'"
 lint_off -rule VARHIDDEN -file "*rtl/cq_peel_forest.v" -match "*'node_addr'"
 lint_off -rule VARHIDDEN -file "*rtl/cq_engine_layout.vh" -match "*'pack_entry'"
+
+// ----------------------------------------------------------------------------
+// Sequencer port names
+// ----------------------------------------------------------------------------
+// The abort pulse keeps the name the top level gives it. The name is also a
+// C++ library function, which Verilator renames in its output on its own.
+lint_off -rule SYMRSVDWORD -file "*rtl/cq_seq_core.v" -match "*'abort'"
