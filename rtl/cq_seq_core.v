@@ -673,9 +673,8 @@ module cq_seq_core #(
         ir_reg[INSN_PARAM_LSB+:INSN_PARAM_W],
         cmd_tag
       };
-      push_cond_reg <= {
-        kind_reg[K_CPLAY], ir_reg[INSN_QUBIT_LSB+:SEQ_QID_W], cplay_residue, ir_polarity
-      };
+      push_cond_reg <= kind_reg[K_CPLAY] ?
+          {1'b1, ir_reg[INSN_QUBIT_LSB+:SEQ_QID_W], cplay_residue, ir_polarity} : {COND_W{1'b0}};
     end
     if (meas_fire) begin
       alloc_tag_reg   <= tag_reg;
