@@ -410,7 +410,7 @@ GATE_MACRO_MODELS  = $(addprefix dv/models/,$(addsuffix .v,$(ASAP7_MACROS)))
 GATE_RESET_TB     := pnr/tb_gate_reset.sv
 GATE_TEST         ?= smoke
 GATE_RTL           = $(filter rtl/%,$(shell cat $(ASAP7_LIST) 2>/dev/null)) $(wildcard rtl/*.vh)
-GATE_MODEL_SRCS    = $(filter-out %/cq_model_test.cpp,$(wildcard dv/model/*.cpp))
+GATE_MODEL_SRCS    = $(filter-out %/cq_model_test.cpp %/cq_case_search.cpp,$(wildcard dv/model/*.cpp))
 GATE_CXX_FLAGS    := -std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/tb) -I$(abspath include) \
                      -DCQ_D=17 -DCQ_CHECK_TYPE=0 -DCQ_MAX_DEFECTS=1024 -DCQ_NUM_ENGINES=4 -DCQ_RING_SLOTS=8
 GATE_VFLAGS       := --cc --exe --build -Wno-fatal -x-assign unique --x-initial unique --build-jobs 2 \

@@ -31,7 +31,7 @@ CHECKERS_EXCLUDED :=
 CHECKERS      = $(filter-out $(addprefix $(DV_DIR)/checkers/,$(CHECKERS_EXCLUDED)), \
                   $(sort $(wildcard $(DV_DIR)/checkers/*.sv)))
 
-MODEL_SRCS    = $(filter-out %/cq_model_test.cpp,$(wildcard $(DV_DIR)/model/*.cpp))
+MODEL_SRCS    = $(filter-out %/cq_model_test.cpp %/cq_case_search.cpp,$(wildcard $(DV_DIR)/model/*.cpp))
 MODEL_HDRS    = $(wildcard $(DV_DIR)/model/*.h)
 TB_SRCS      := $(DV_DIR)/tb/bench.cpp $(DV_DIR)/tb/tests.cpp
 TB_HDRS      := $(DV_DIR)/tb/bench.h $(DV_DIR)/tb/bits.h $(ROOT)/include/cq_regs.h

@@ -10,8 +10,11 @@ MODEL_SRCS  := cq_geometry.cpp cq_window.cpp cq_stream.cpp
 MODEL_OBJS  := $(addprefix $(BUILD)/,$(MODEL_SRCS:.cpp=.o))
 MODEL_LIB   := $(BUILD)/libcqmodel.a
 MODEL_TEST  := $(BUILD)/cq_model_test
+CASE_SEARCH := $(BUILD)/cq_case_search
+CASES_DIR   := $(MODEL_DIR)/../tests/cases
 
-.PHONY: model model-test model-selftest model-invariants model-lowweight model-weights model-budget model-accuracy model-clean
+.PHONY: model model-test model-selftest model-invariants model-lowweight model-weights model-budget model-accuracy \
+        model-case-search model-clean
 
 model: $(MODEL_LIB) $(MODEL_TEST)
 
@@ -24,6 +27,9 @@ $(MODEL_LIB): $(MODEL_OBJS)
 	ar rcs $@ $^
 
 $(MODEL_TEST): $(BUILD)/cq_model_test.o $(MODEL_LIB)
+	$(MODEL_CXX) $(MODEL_FLAGS) $^ -o $@
+
+$(CASE_SEARCH): $(BUILD)/cq_case_search.o $(MODEL_LIB)
 	$(MODEL_CXX) $(MODEL_FLAGS) $^ -o $@
 
 # Model tests
@@ -47,5 +53,10 @@ model-accuracy: $(MODEL_TEST)
 
 model-test: model-selftest model-invariants model-lowweight model-weights model-budget model-accuracy
 
+# Generated case files, written into dv/tests/cases
+model-case-search: $(CASE_SEARCH)
+	$(CASE_SEARCH) seam_overflow 1 > $(BUILD)/seam_overflow_d5.case
+	cp $(BUILD)/seam_overflow_d5.case $(CASES_DIR)/seam_overflow_d5.case
+
 model-clean:
-	rm -f $(MODEL_OBJS) $(BUILD)/cq_model_test.o $(MODEL_LIB) $(MODEL_TEST)
+	rm -f $(MODEL_OBJS) $(BUILD)/cq_model_test.o $(BUILD)/cq_case_search.o $(MODEL_LIB) $(MODEL_TEST) $(CASE_SEARCH)

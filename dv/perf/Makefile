@@ -27,7 +27,7 @@ RUN_FLAGS := +verilator+rand+reset+2
 RTL_LIST     := $(ROOT)/rtl/cq_decoder.f
 RTL_FILES     = $(addprefix $(ROOT)/,$(filter rtl/%.v,$(shell cat $(RTL_LIST) 2>/dev/null)))
 CHECKERS      = $(sort $(wildcard $(DV_DIR)/checkers/*.sv))
-MODEL_SRCS    = $(filter-out %/cq_model_test.cpp,$(wildcard $(DV_DIR)/model/*.cpp))
+MODEL_SRCS    = $(filter-out %/cq_model_test.cpp %/cq_case_search.cpp,$(wildcard $(DV_DIR)/model/*.cpp))
 MODEL_HDRS    = $(wildcard $(DV_DIR)/model/*.h)
 PERF_SRCS    := $(DV_DIR)/tb/bench.cpp $(PERF_DIR)/targets.cpp
 PERF_HDRS    := $(DV_DIR)/tb/bench.h $(DV_DIR)/tb/bits.h $(ROOT)/include/cq_regs.h
