@@ -115,14 +115,15 @@ TOP_TESTS := random_paced random_b2b budget core_edge_chain corner_cluster final
              overflow_boundary registers reset_first_beat defect_limit
 
 # overflow_boundary and registers need windows that can pass the defect limit,
-# so they run at D = 17 and in the -m32 build only. The simulator runs two
+# so they run at D = 17 and in the -m32 build only. seam_overflow runs a case
+# file written for the -m32 build, in that build alone. The simulator runs two
 # tests of its own build, d17z included, which builds in seconds.
 RUNS := top_d5z_smoke top_d5x_smoke top_d5z_all top_d5x_all \
         top_d5z-m32_all top_d5z-e1_all top_d5z-r16_all top_d5z_seq_wrap \
         $(addprefix top_d17z_,$(TOP_TESTS)) \
         top_d17z_random_b2b.s2 top_d17z_random_b2b.s3 top_d17z_random_paced.s2 \
         top_d17z_mixed.s2 top_d17z_mixed.s3 top_d17z_mixed.s4 \
-        top_d5z-m32_overflow_boundary top_d5z-m32_registers \
+        top_d5z-m32_overflow_boundary top_d5z-m32_registers top_d5z-m32_seam_overflow \
         top_d17x_random_paced top_d17x_final_round_positions \
         sim_d5z_smoke sim_d17z_random_paced \
         engine_d5z_all engine_d5z-m32_all engine_d17z_all engine_d17z_tags.s2 engine_d17z_budget

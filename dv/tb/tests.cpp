@@ -754,6 +754,71 @@ bool test_seq_wrap(const Options& options) {
   return finish(bench, "seq_wrap", 400ull * 1000 * 1000);
 }
 
+// One directed case file: distance, rounds, weights and the faults
+struct CaseFile {
+  int d = -1, rounds = 0, ws = 2, wt = 2;
+  std::vector<std::pair<int, int>> data, meas;
+};
+
+// Reads a case file, or returns false with the reason in error
+bool read_case(const std::string& folder, const std::string& name, CaseFile* file, std::string* error) {
+  std::ifstream in(folder + "/" + name);
+  if (!in) {
+    *error = name + " cannot be read from " + folder;
+    return false;
+  }
+  std::string line;
+  int line_number = 0;
+  while (std::getline(in, line)) {
+    ++line_number;
+    std::istringstream fields(line);
+    std::string key;
+    if (!(fields >> key) || key[0] == '#') continue;
+    int a = 0, b = 0;
+    bool ok = true;
+    if (key == "d") {
+      ok = static_cast<bool>(fields >> file->d);
+    } else if (key == "rounds") {
+      ok = static_cast<bool>(fields >> file->rounds);
+    } else if (key == "weights") {
+      ok = static_cast<bool>(fields >> file->ws >> file->wt);
+    } else if (key == "data") {
+      ok = static_cast<bool>(fields >> a >> b);
+      file->data.emplace_back(a, b);
+    } else if (key == "meas") {
+      ok = static_cast<bool>(fields >> a >> b);
+      file->meas.emplace_back(a, b);
+    } else {
+      ok = false;
+    }
+    if (!ok) {
+      *error = name + ":" + std::to_string(line_number) + ": cannot parse \"" + line + "\"";
+      return false;
+    }
+  }
+  return true;
+}
+
+// Error pattern of a case file, or false with the reason in error
+bool case_pattern(const cq::Geometry& geometry, const std::string& name, const CaseFile& file, Pattern* pattern,
+                  std::string* error) {
+  for (const auto& flip : file.data) {
+    if (flip.first >= file.rounds || flip.second >= geometry.num_qubits) {
+      *error = name + ": data flip out of range";
+      return false;
+    }
+    pattern->flip_data(flip.first, flip.second);
+  }
+  for (const auto& flip : file.meas) {
+    if (flip.first >= file.rounds - 1 || flip.second >= geometry.num_stabs) {
+      *error = name + ": measurement flip out of range or in the final round";
+      return false;
+    }
+    pattern->flip_meas(flip.first, flip.second);
+  }
+  return true;
+}
+
 // Directed error patterns from case files, those written for this build's D
 bool test_cases(const Options& options) {
   Bench bench(options, seed_of(options, 181));
@@ -779,56 +844,20 @@ bool test_cases(const Options& options) {
 
   int used = 0;
   for (const std::string& name : files) {
-    std::ifstream in(options.cases + "/" + name);
-    int d = -1, rounds = 0, ws = 2, wt = 2;
-    std::vector<std::pair<int, int>> data, meas;
-    std::string line;
-    int line_number = 0;
-    while (std::getline(in, line)) {
-      ++line_number;
-      std::istringstream fields(line);
-      std::string key;
-      if (!(fields >> key) || key[0] == '#') continue;
-      int a = 0, b = 0;
-      bool ok = true;
-      if (key == "d") {
-        ok = static_cast<bool>(fields >> d);
-      } else if (key == "rounds") {
-        ok = static_cast<bool>(fields >> rounds);
-      } else if (key == "weights") {
-        ok = static_cast<bool>(fields >> ws >> wt);
-      } else if (key == "data") {
-        ok = static_cast<bool>(fields >> a >> b);
-        data.emplace_back(a, b);
-      } else if (key == "meas") {
-        ok = static_cast<bool>(fields >> a >> b);
-        meas.emplace_back(a, b);
-      } else {
-        ok = false;
-      }
-      if (!ok) {
-        bench.fail(name + ":" + std::to_string(line_number) + ": cannot parse \"" + line + "\"");
-        return false;
-      }
+    CaseFile file;
+    std::string error;
+    if (!read_case(options.cases, name, &file, &error)) {
+      bench.fail(error);
+      return false;
     }
-    if (d != geometry.d) continue;
-    Pattern pattern(geometry, rounds);
-    for (auto& flip : data) {
-      if (flip.first >= rounds || flip.second >= geometry.num_qubits) {
-        bench.fail(name + ": data flip out of range");
-        return false;
-      }
-      pattern.flip_data(flip.first, flip.second);
-    }
-    for (auto& flip : meas) {
-      if (flip.first >= rounds - 1 || flip.second >= geometry.num_stabs) {
-        bench.fail(name + ": measurement flip out of range or in the final round");
-        return false;
-      }
-      pattern.flip_meas(flip.first, flip.second);
+    if (file.d != geometry.d) continue;
+    Pattern pattern(geometry, file.rounds);
+    if (!case_pattern(geometry, name, file, &pattern, &error)) {
+      bench.fail(error);
+      return false;
     }
     std::printf("  cases: %s\n", name.c_str());
-    bench.add_experiment(pattern.build(geometry), ws, wt, 0);
+    bench.add_experiment(pattern.build(geometry), file.ws, file.wt, 0);
     ++used;
   }
   if (used == 0) {
@@ -1381,6 +1410,96 @@ bool test_defect_limit(const Options& options) {
   return finish(bench, "defect_limit", 40ull * 1000 * 1000);
 }
 
+// B_0 one defect past the limit of 32 at D = 5: its seam holds fewer detectors
+// than the limit, and the artificial defects of A_0 and A_1, both valid, land
+// on clear seam nodes. A clean experiment follows.
+bool test_seam_overflow(const Options& options) {
+  const std::string name = "seam_overflow_d5.case";
+  uint64_t seed = seed_of(options, 261);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  if (CQ_D != 5 || CQ_MAX_DEFECTS != 32) {
+    bench.fail(name + " is written for D=5 and MAX_DEFECTS=32, and this build has D=" + std::to_string(CQ_D) +
+               " and MAX_DEFECTS=" + std::to_string(CQ_MAX_DEFECTS));
+    return false;
+  }
+  if (options.cases.empty()) {
+    bench.fail("no case folder given (+cases=DIR)");
+    return false;
+  }
+  CaseFile file;
+  std::string error;
+  if (!read_case(options.cases, name, &file, &error)) {
+    bench.fail(error);
+    return false;
+  }
+  if (file.d != d || file.rounds != 3 * d) {
+    bench.fail(name + ": expected D=5 and three segments");
+    return false;
+  }
+  Pattern pattern(geometry, file.rounds);
+  if (!case_pattern(geometry, name, file, &pattern, &error)) {
+    bench.fail(error);
+    return false;
+  }
+  cq::NoisyExperiment experiment = pattern.build(geometry);
+  bench.reset(5);
+  bench.set_ready(ReadyMode::Random, 0.8);
+  bench.add_experiment(experiment, file.ws, file.wt, 0);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 3 * d + 2, 0.01, 0.01, seed * 100), 2, 2, 0);
+
+  // Seam detectors under the limit, so the overflow comes from the artificial defects
+  std::vector<std::vector<uint8_t>> detectors = cq::detectors_of(geometry, experiment.beats);
+  int seam_detectors = 0;
+  for (int r = d; r < 2 * d; ++r) seam_detectors += static_cast<int>(std::count(detectors[r].begin(), detectors[r].end(), 1));
+
+  // The plan must overflow B_0 alone
+  bench.prepare();
+  const cq::WindowLog* a0 = nullptr;
+  const cq::WindowLog* b0 = nullptr;
+  const cq::WindowLog* a1 = nullptr;
+  int invalid = 0;
+  for (const cq::WindowLog& window : bench.window_log()) {
+    invalid += window.result.reason != 0;
+    if (window.experiment != 0 || window.k > 1) continue;
+    if (window.is_b && window.k == 0) b0 = &window;
+    if (!window.is_b) (window.k == 0 ? a0 : a1) = &window;
+  }
+  if (!a0 || !b0 || !a1) {
+    bench.fail("testbench plan: " + name + " lacks A_0, B_0 or A_1");
+    return false;
+  }
+  size_t loaded = b0->defects.size();
+  std::printf("  seam_overflow: seam 0 holds %d detectors, B_0 loads %zu defects, A_0 %zu and A_1 %zu\n",
+              seam_detectors, loaded, a0->defects.size(), a1->defects.size());
+  if (seam_detectors > CQ_MAX_DEFECTS || loaded != static_cast<size_t>(CQ_MAX_DEFECTS) + 1 ||
+      b0->result.reason != cq::R_OVERFLOW || a0->result.reason != 0 || a1->result.reason != 0 || invalid != 1) {
+    bench.fail("testbench plan: " + name + " does not overflow B_0 alone past the limit by one artificial defect");
+    return false;
+  }
+
+  bool pass = finish(bench, "seam_overflow", 10ull * 1000 * 1000);
+
+  // Status words of the three segments on the port
+  const std::vector<std::vector<uint32_t>>& received = bench.received_segments();
+  if (received.size() < 3) {
+    bench.fail("fewer than three segments received");
+    return false;
+  }
+  for (int n = 0; n < 3; ++n) {
+    uint32_t status = received[n].back();
+    bool valid = (status & CQ_FRAME_VALID_MASK) != 0;
+    uint32_t reason = (status & CQ_FRAME_REASON_MASK) >> CQ_FRAME_REASON_SHIFT;
+    bool seam = n == 1;
+    if (valid == seam || reason != (seam ? CQ_REASON_OVERFLOW : 0u)) {
+      bench.fail("segment " + std::to_string(n) + " status " + hex_word(status) + ": expected " +
+                 (seam ? "invalid with the overflow reason alone" : "valid"));
+    }
+  }
+  return pass && !bench.failed();
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1418,6 +1537,7 @@ void register_tests() {
   tests.push_back({"registers", test_registers, "limits"});
   tests.push_back({"reset_first_beat", test_reset_first_beat, "default"});
   tests.push_back({"defect_limit", test_defect_limit, "default"});
+  tests.push_back({"seam_overflow", test_seam_overflow, "limits"});
 }
 
 void usage() {
