@@ -25,8 +25,10 @@ COVER_REASONS = os.path.join(COVERAGE_DIR, "cover_reasons.tsv")
 DUMP_SOURCES = [os.path.join(COVERAGE_DIR, "cq_coverage_dump.sv"), os.path.join(COVERAGE_DIR, "cq_coverage_dump.cpp")]
 
 TARGET = 90.0
-CONFIGS = ["d5z", "d5x", "d17z"]
+CONFIGS = ["d5z", "d5x", "d17z", "d5z-m32"]
 GROUPS = ("default", "smoke")
+# Builds that run the named tests alone, not their default list
+NAMED_TESTS = {"d5z-m32": ["seam_overflow"]}
 BRANCH_KINDS = {"if", "else", "elsif", "case"}
 
 
@@ -55,14 +57,24 @@ def build(build_dir, config, vflags):
     return target, ""
 
 
-def list_tests(binary):
+def list_tests(binary, config):
     result = subprocess.run([binary, "+list"], capture_output=True, text=True)
+    listed = []
     tests = []
     for line in result.stdout.splitlines():
         fields = line.split()
-        if len(fields) == 2 and fields[1] in GROUPS:
-            tests.append(fields[0])
-    if result.returncode != 0 or not tests:
+        if len(fields) == 2:
+            listed.append(fields[0])
+            if fields[1] in GROUPS:
+                tests.append(fields[0])
+    if result.returncode != 0:
+        fail("%s +list exited with %d" % (binary, result.returncode))
+    if config in NAMED_TESTS:
+        missing = [name for name in NAMED_TESTS[config] if name not in listed]
+        if missing:
+            fail("%s +list lacks %s" % (binary, " ".join(missing)))
+        return list(NAMED_TESTS[config])
+    if not tests:
         fail("%s +list gave no tests" % binary)
     return tests
 
@@ -374,7 +386,7 @@ def main():
         os.makedirs(data_dir)
         jobs = []
         for config in CONFIGS:
-            for test in list_tests(built[config][0]):
+            for test in list_tests(built[config][0], config):
                 jobs.append((built[config][0], config, test))
         jobs.sort(key=lambda job: job[1] != "d17z")
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
