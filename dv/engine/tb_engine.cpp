@@ -888,6 +888,161 @@ bool test_isolated_many(const Options& options) {
   return finish_test(bench, "isolated_many", 0.8);
 }
 
+// ============================================================================
+// Boundary roots (RV-11)
+// ============================================================================
+// Boundary edges among a window's emitted edges. Each is the parent edge of a
+// tree root that started at its cluster's lowest boundary edge.
+struct RootEdges {
+  int count = 0;
+  bool time = false, on_defect = false;
+};
+
+RootEdges root_edges(const cq::Geometry& geometry, const cq::WindowDesc& desc, const std::vector<cq::Defect>& defects,
+                     const cq::WindowResult& result) {
+  RootEdges found;
+  for (const cq::EdgeRef& edge : result.emitted) {
+    bool time = edge.dir >= 4;
+    bool boundary = time ? (edge.dir == cq::PREV && edge.round == 0) || (edge.dir == cq::NEXT && edge.round == desc.rounds - 1)
+                         : geometry.kind(edge.stab, edge.dir) == cq::EDGE_BOUNDARY;
+    if (!boundary) continue;
+    ++found.count;
+    found.time = time;
+    found.on_defect = std::any_of(defects.begin(), defects.end(), [&edge](const cq::Defect& defect) {
+      return defect.round == edge.round && defect.stab == edge.stab;
+    });
+  }
+  return found;
+}
+
+// Clusters whose first defect is its own root and that touched a spatial or a
+// time boundary, at the defect's node or at a node the cluster took in. One
+// such defect follows a larger cluster of the same window, and one cluster
+// holds three defects (RV-11).
+bool test_boundary_roots(const Options& options) {
+  uint64_t seed = seed_of(options, 23);
+  EngineBench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  int stabs = geometry.num_stabs;
+  cq::Rng& rng = bench.rng();
+
+  // Stabilizers with a spatial boundary edge, those without, and those of the
+  // latter with a neighbour of the former
+  std::vector<bool> on_edge(stabs, false);
+  for (int s = 0; s < stabs; ++s) {
+    for (int dir = 0; dir < 4; ++dir) on_edge[s] = on_edge[s] || geometry.kind(s, dir) == cq::EDGE_BOUNDARY;
+  }
+  std::vector<int> edge_stabs, inner_stabs, near_stabs;
+  for (int s = 0; s < stabs; ++s) {
+    if (on_edge[s]) {
+      edge_stabs.push_back(s);
+      continue;
+    }
+    inner_stabs.push_back(s);
+    for (int dir = 0; dir < 4; ++dir) {
+      int neighbour = geometry.nbr(s, dir);
+      if (neighbour >= 0 && on_edge[neighbour]) {
+        near_stabs.push_back(s);
+        break;
+      }
+    }
+  }
+  auto pick = [&rng](const std::vector<int>& list) { return list[rng.below(static_cast<int>(list.size()))]; };
+
+  // Two stabilizers without a boundary edge, joined by an edge to the next row
+  int pair_first = -1, pair_second = -1;
+  for (int s : inner_stabs) {
+    for (int dir : {cq::SW, cq::SE}) {
+      int neighbour = geometry.nbr(s, dir);
+      if (pair_first < 0 && neighbour >= 0 && !on_edge[neighbour]) {
+        pair_first = s;
+        pair_second = neighbour;
+      }
+    }
+  }
+  if (near_stabs.empty() || pair_first < 0) {
+    bench.fail("testbench: no stabilizer next to the boundary, or no pair of inner stabilizers");
+    return false;
+  }
+
+  int counts[2][2] = {{0, 0}, {0, 0}};
+  auto add = [&](const char* kind, const cq::WindowDesc& desc, std::vector<cq::Defect> defects, int time,
+                 int on_defect) {
+    sort_unique(defects);
+    bench.add(kind, desc, defects);
+    const cq::WindowResult& expect = bench.last_expect();
+    RootEdges found = root_edges(geometry, desc, defects, expect);
+    bool ok = expect.reason == 0 && found.count == 1 && (time < 0 || found.time == (time == 1)) &&
+              (on_defect < 0 || found.on_defect == (on_defect == 1));
+    if (!ok) {
+      bench.fail(std::string("testbench plan: ") + kind + " window has reasons " + std::to_string(expect.reason) +
+                 " and " + std::to_string(found.count) + " emitted boundary edges" +
+                 (found.count ? std::string(found.time ? ", time" : ", spatial") +
+                                    (found.on_defect ? " at a defect" : " at a node taken in")
+                              : std::string()));
+    }
+    if (found.count == 1) ++counts[found.time][found.on_defect];
+  };
+
+  // Window shapes, each with its open ends
+  const cq::WindowDesc shapes[] = {
+      a_window(d, false, d, d, false, 2, 2),  // both ends open
+      a_window(d, true, d, d, false, 2, 2),   // A_0, open above
+      a_window(d, false, d, d, true, 2, 2),   // final, open below
+      b_window(d, 2, 2),
+  };
+  for (const cq::WindowDesc& shape : shapes) {
+    cq::WindowDesc desc = shape;
+    int middle = desc.rounds / 2;
+
+    // Spatial boundary at the defect's own node, then at a node taken in
+    for (int w = 1; w <= 3; ++w) {
+      desc.ws = desc.wt = w;
+      add("own node, space", desc, {{middle, pick(edge_stabs)}}, 0, 1);
+    }
+    desc.ws = 1;
+    desc.wt = 4;
+    add("taken node, space", desc, {{middle, pick(near_stabs)}}, 0, 0);
+    add("taken node, space", desc, {{middle + 1, near_stabs.front()}}, 0, 0);
+
+    // Time boundary at the defect's own node, then one round inside
+    desc.ws = 4;
+    desc.wt = 1;
+    if (desc.open_below) {
+      add("own node, time", desc, {{0, pick(inner_stabs)}}, 1, 1);
+      add("taken node, time", desc, {{1, pick(inner_stabs)}}, 1, 0);
+    }
+    if (desc.open_above) {
+      add("own node, time", desc, {{desc.rounds - 1, pick(inner_stabs)}}, 1, 1);
+      add("taken node, time", desc, {{desc.rounds - 2, pick(inner_stabs)}}, 1, 0);
+    }
+
+    // A column of even length and no boundary, whose tree may still be
+    // searched when the boundary defect after it is tested
+    desc.ws = desc.wt = 2;
+    std::vector<cq::Defect> defects;
+    int first_round = desc.rounds > d ? 1 : 0;
+    int column = std::max(2, std::min(6, desc.rounds - 8) / 2 * 2);
+    int column_stab = pick(inner_stabs);
+    for (int r = 0; r < column; ++r) defects.push_back({first_round + r, column_stab});
+    defects.push_back({desc.rounds - 1 - (desc.open_above ? 2 : 0), pick(edge_stabs)});
+    add("behind a cluster", desc, defects, 0, 1);
+
+    // A pair joined in the first growth round with its root at its first
+    // defect, and a third defect that joins it in the third round as the
+    // smaller cluster
+    desc.ws = 1;
+    desc.wt = 2;
+    add("three defects", desc, {{middle - 1, pair_first}, {middle - 1, pair_second}, {middle, pair_second}}, -1, -1);
+  }
+
+  std::printf("  boundary_roots: trees started at a spatial boundary edge, own node %d, node taken in %d; at a time "
+              "boundary edge, own node %d, node taken in %d\n",
+              counts[0][1], counts[0][0], counts[1][1], counts[1][0]);
+  return finish_test(bench, "boundary_roots", 0.8);
+}
+
 struct TestEntry {
   std::string name;
   bool (*function)(const Options&);
@@ -897,7 +1052,7 @@ const std::vector<TestEntry>& tests() {
   static const std::vector<TestEntry> list = {
       {"stream", test_stream}, {"random", test_random}, {"seams", test_seams},
       {"shapes", test_shapes}, {"limits", test_limits}, {"tags", test_tags},
-      {"isolated_many", test_isolated_many},
+      {"isolated_many", test_isolated_many}, {"boundary_roots", test_boundary_roots},
       {"budget", test_budget},
   };
   return list;
