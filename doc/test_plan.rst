@@ -18,8 +18,9 @@ unit, and they run in every build.
 Cover points are cover properties in the bound checkers
 ``dv/checkers/cq_cover_*.sv``. They observe only the top-level ports and the
 unit ports of the Decoder Specification, section 7. ``make coverage`` runs
-the top-level tests of the ``d5z``, ``d5x`` and ``d17z`` builds with
-Verilator's user coverage, counts the hits of each point by name from the
+the top-level tests of the ``d5z``, ``d5x`` and ``d17z`` builds and the test
+``seam_overflow`` of the ``d5z-m32`` build with Verilator's user coverage,
+counts the hits of each point by name from the
 merged coverage data, and fails if a point named in this plan is missing
 from the data, or is not hit and has no reason in
 ``dv/coverage/cover_reasons.tsv``.
@@ -84,6 +85,18 @@ following table.
      - ``corner_cluster``, case ``window_edge_boundary``
      - ``c_node_on_time_and_space_boundary``, ``c_root_on_time_boundary``,
        ``c_root_on_space_boundary``
+   * - Boundary cluster whose own root starts its tree at the lowest
+       boundary edge, on the root's node or on a node taken in
+     - engine ``boundary_roots``
+     - none
+
+The engine test ``boundary_roots`` decodes clusters whose first defect is
+its own root and that touch a spatial or a time boundary, at the root's own
+node or at a node the cluster took in. It also places such a defect after a
+larger cluster of the same window, and builds a three-defect cluster whose
+root is its first defect. Every window is compared with the model. The
+model must emit exactly one boundary edge per window, and for a cluster of
+one defect that edge must lie on the intended boundary and node.
 
 2.2 Defect limits and invalid segments
 --------------------------------------
@@ -104,8 +117,8 @@ table.
      - ``defect_limit`` (``d17z``, ``d5z-m32``); engine ``limits``
      - ``c_a_at_defect_limit``, ``c_b_at_defect_limit``, ``c_bank_at_limit``
    * - One defect more than the limit
-     - ``defect_limit``, ``overflow``, ``overflow_boundary``; engine
-       ``limits``
+     - ``defect_limit``, ``overflow``, ``overflow_boundary``,
+       ``seam_overflow`` (``d5z-m32``); engine ``limits``
      - ``c_a_one_past_defect_limit``, ``c_b_one_past_defect_limit``,
        ``c_window_overflow``
    * - Bank overflow
@@ -121,6 +134,16 @@ table.
    * - Internal error
      - none, the reason cannot be caused from the ports
      - ``c_internal_error``
+
+A B window is decoded only when its seam bank holds at most
+``MAX_DEFECTS`` detectors and A_k and A_(k+1) are valid, so it passes the
+limit only through their artificial defects on clear seam nodes. The test ``seam_overflow`` runs the
+case ``seam_overflow_d5``, written by the case search of the model
+(``make -C dv/model model-case-search``) for a limit of 32. Seam 0 holds 31
+detectors, A_0 and A_1 hold 32 defects each and stay valid, and each hands
+over one artificial defect on a clear node, so B_0 loads 33 defects. The
+seam must commit invalid with the overflow reason alone, both cores valid,
+and every frame bit-exact with the model.
 
 2.3 Syndrome input and protocol errors
 --------------------------------------
