@@ -193,5 +193,5 @@ of the specification only, and worked each case by hand.
      - low
      - Read literally, an own root whose cluster touched the boundary started its tree at its own node with no parent edge.
      - Such a root takes the seed of its lowest boundary edge, as every boundary cluster does (specification 5.1, 7.9).
-     - engine ``random``, ``shapes``; no directed test
+     - engine ``boundary_roots``, ``random``, ``shapes``
 
