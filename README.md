@@ -99,7 +99,7 @@ seeds. Each names the make target that measured it.
 | 400 MHz at the ASAP7 slow corner | every unit laid out at 2.5 ns with positive setup slack at WC and hold slack at BC (table below); synthesis of the whole decoder meets 2.5 ns by the layout estimate (+34 ps) and 2.35 ns too (+24 ps), and the worst path with an ideal clock and unbuffered wires has +119.9 ps | `make pnr`, `make synth` |
 | RAM on the platform's macros, at most 64 per engine slice and 300 in all | 41 `fakeram7_2048x39` per engine slice, 16 `fakeregfile_128x64` in the defect store, 180 in all; 567,755 um2 and 98,180 cells; no divider or latch | `make synth` |
 | Gate level | the synthesized decoder passes the top-level `smoke` test bit-exact, and from unknown state every control output is known from the last reset cycle on | `make gate` |
-| 90% line and branch coverage | 99.1% of lines, 98.6% of branches (27 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`); 63 of the 65 cover points of the test plan hit, 2 not hit with their reasons | `make coverage` |
+| 90% line and branch coverage | 99.1% of lines, 98.6% of branches (27 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`); 64 of the 65 cover points of the test plan hit, 1 not hit with its reason | `make coverage` |
 | Mutants | 30 mutants, 15 in control logic: 28 killed, 2 waived with reasons in the table | `make mutants` |
 | Formal proofs at D = 3 | union-find invariants of every fusion step (from any state that meets them), the slot release rules and the reorder ordering proved unbounded; dispatcher rules from reset bounded at 30 cycles and engine tables at 48 cycles; each through both Yosys front ends, with the 4 known failures below | `make formal` |
 
@@ -172,10 +172,9 @@ or a step not yet built.
   proved only to the bounded depth of the engine proof, and union by size
   is not proved.
 - Mutants m30 and m32 are waived by reasoning, not proved equivalent.
-- Two cover points of the test plan are not hit, each with its reason in
+- One cover point of the test plan is not hit, with its reason in
   `dv/coverage/cover_reasons.tsv`: the internal-error reason, which cannot
-  be caused from the ports, and a B window one defect past the limit.
-- RV-11 of the design review record has no directed test.
+  be caused from the ports.
 - The module headers give their derived widths as header parameters,
   because Verilog-2005 has no local parameter there. They repeat the
   formulas of `rtl/cq_defs.vh` under other names, and some headers use
