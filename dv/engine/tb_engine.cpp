@@ -903,8 +903,9 @@ RootEdges root_edges(const cq::Geometry& geometry, const cq::WindowDesc& desc, c
   RootEdges found;
   for (const cq::EdgeRef& edge : result.emitted) {
     bool time = edge.dir >= 4;
-    bool boundary = time ? (edge.dir == cq::PREV && edge.round == 0) || (edge.dir == cq::NEXT && edge.round == desc.rounds - 1)
-                         : geometry.kind(edge.stab, edge.dir) == cq::EDGE_BOUNDARY;
+    bool below = edge.dir == cq::PREV && edge.round == 0;
+    bool above = edge.dir == cq::NEXT && edge.round == desc.rounds - 1;
+    bool boundary = time ? below || above : geometry.kind(edge.stab, edge.dir) == cq::EDGE_BOUNDARY;
     if (!boundary) continue;
     ++found.count;
     found.time = time;

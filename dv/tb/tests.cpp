@@ -1452,7 +1452,9 @@ bool test_seam_overflow(const Options& options) {
   // Seam detectors under the limit, so the overflow comes from the artificial defects
   std::vector<std::vector<uint8_t>> detectors = cq::detectors_of(geometry, experiment.beats);
   int seam_detectors = 0;
-  for (int r = d; r < 2 * d; ++r) seam_detectors += static_cast<int>(std::count(detectors[r].begin(), detectors[r].end(), 1));
+  for (int r = d; r < 2 * d; ++r) {
+    seam_detectors += static_cast<int>(std::count(detectors[r].begin(), detectors[r].end(), 1));
+  }
 
   // The plan must overflow B_0 alone
   bench.prepare();
@@ -1462,9 +1464,10 @@ bool test_seam_overflow(const Options& options) {
   int invalid = 0;
   for (const cq::WindowLog& window : bench.window_log()) {
     invalid += window.result.reason != 0;
-    if (window.experiment != 0 || window.k > 1) continue;
+    if (window.experiment != 0) continue;
+    if (!window.is_b && window.k == 0) a0 = &window;
     if (window.is_b && window.k == 0) b0 = &window;
-    if (!window.is_b) (window.k == 0 ? a0 : a1) = &window;
+    if (!window.is_b && window.k == 1) a1 = &window;
   }
   if (!a0 || !b0 || !a1) {
     bench.fail("testbench plan: " + name + " lacks A_0, B_0 or A_1");
