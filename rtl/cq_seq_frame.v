@@ -56,8 +56,7 @@ module cq_seq_frame #(
   localparam integer WORD_COUNT_W  = $clog2(FRAME_WORDS + 1);
   localparam integer SEGS_W        = SEQ_NSEG_W + 1;
   localparam integer SUMMARY_W     = 3;
-  localparam integer SUMMARY_SLOTS = SEQ_SUMMARIES + 1;
-  localparam integer SUMMARY_CNT_W = $clog2(SUMMARY_SLOTS + 1);
+  localparam integer SUMMARY_CNT_W = $clog2(SEQ_SUMMARIES + 1);
   localparam integer RAW_W         = SEQ_EXP_W + SEQ_ROUNDS_W + 5;
   localparam integer RAW_CNT_W     = $clog2(SEQ_RESULTS + 1);
   localparam integer RESULT_W      = 64;
@@ -300,10 +299,10 @@ module cq_seq_frame #(
       // ------------------------------------------------------------------------
       // Summary queue
       // ------------------------------------------------------------------------
-      // A fifth place takes the summary of a last segment accepted in the
-      // cycle before the queue reads four, which needs a segment with no data
-      // words. The ready rule of the queue stays exact.
-      reg  [    SUMMARY_W-1:0] summary_reg        [0:SUMMARY_SLOTS-1];
+      // Every summary belongs to an experiment started and not yet joined, and
+      // the core starts at most four of them, so a push never meets a full
+      // queue even though the ready lags the push by a cycle.
+      reg  [    SUMMARY_W-1:0] summary_reg        [0:SEQ_SUMMARIES-1];
       wire [    SUMMARY_W-1:0] summary_new;
       wire [SUMMARY_CNT_W-1:0] summary_count_next;
 
@@ -326,13 +325,13 @@ module cq_seq_frame #(
         end
       end
 
-      for (gi = 0; gi < SUMMARY_SLOTS; gi = gi + 1) begin : g_summary
+      for (gi = 0; gi < SEQ_SUMMARIES; gi = gi + 1) begin : g_summary
         always @(posedge clk) begin
           if (join_reg) begin
             if (summary_push[gt] && summary_count_reg == gi + 1) begin
               summary_reg[gi] <= summary_new;
-            end else if (gi + 1 < SUMMARY_SLOTS) begin
-              summary_reg[gi] <= summary_reg[(gi+1)%SUMMARY_SLOTS];
+            end else if (gi + 1 < SEQ_SUMMARIES) begin
+              summary_reg[gi] <= summary_reg[(gi+1)%SEQ_SUMMARIES];
             end
           end else if (summary_push[gt] && summary_count_reg == gi) begin
             summary_reg[gi] <= summary_new;
@@ -540,12 +539,16 @@ module cq_seq_frame #(
   // Snapshot read port
   // ==========================================================================
 
-  // every word address selects a word, so the read never passes the end
-  reg [SNAP_SPAN-1:0] snap_words;
+  // Every word address selects a word, so the read never passes the end.
+  // The snapshot frame is not reset and reads zero until the first copy.
+  reg  [SNAP_SPAN-1:0] snap_words;
+  wire [ SEQ_DATA-1:0] snap_read;
+
+  assign snap_read = snap_frame[snap_type*SEQ_DATA+:SEQ_DATA] & {SEQ_DATA{snap_taken[snap_type]}};
 
   always @(*) begin
     snap_words                                  = {SNAP_SPAN{1'b0}};
-    snap_words[SEQ_DATA-1:0]                    = snap_frame[snap_type*SEQ_DATA+:SEQ_DATA];
+    snap_words[SEQ_DATA-1:0]                    = snap_read;
     snap_words[SNAP_EXP_WORD*WORD_W+:SEQ_EXP_W] = snap_exp[snap_type*SEQ_EXP_W+:SEQ_EXP_W];
     snap_words[SNAP_EXP_WORD*WORD_W+SEQ_EXP_W]  = snap_taken[snap_type];
   end
