@@ -1,0 +1,211 @@
+// ============================================================================
+// cq_seq_frame_checker.sv : frame tracker queue, join and result assertions
+// ============================================================================
+
+module cq_seq_frame_checker #(
+    parameter integer D = 17
+) (
+    input logic        clk,
+    input logic        rst_n,
+    // frame streams
+    input logic        s_frame_x_tvalid,
+    input logic        s_frame_x_tready,
+    input logic [31:0] s_frame_x_tdata,
+    input logic        s_frame_x_tlast,
+    input logic        s_frame_z_tvalid,
+    input logic        s_frame_z_tready,
+    input logic [31:0] s_frame_z_tdata,
+    input logic        s_frame_z_tlast,
+    // raw logicals
+    input logic        raw_valid,
+    input logic        result_joined,
+    // experiment results
+    input logic        m_result_tvalid,
+    input logic        m_result_tready,
+    input logic [63:0] m_result_tdata,
+    // logical conditions
+    input logic        lq_known,
+    input logic        lq_value,
+    // counted events
+    input logic        ev_result,
+    input logic [ 1:0] ev_invalid,
+    // queue occupancy
+    input logic [ 1:0] summary_push,
+    input logic [31:0] summary_z_count,
+    input logic [31:0] summary_x_count,
+    input logic [31:0] raw_count,
+    input logic [31:0] result_count
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cq_seq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  a_reset_outputs :
+  assert property (disable iff (1'b0)
+    !rst_n |-> !s_frame_z_tready && !s_frame_x_tready && !m_result_tvalid);
+
+  a_reset_quiet :
+  assert property (disable iff (1'b0) !rst_n |=> !result_joined && !lq_known && !ev_result);
+
+  // ==========================================================================
+  // Frame streams
+  // ==========================================================================
+
+  a_ready_z :
+  assert property (s_frame_z_tready == (summary_z_count < SEQ_SUMMARIES));
+
+  a_ready_x :
+  assert property (s_frame_x_tready == (summary_x_count < SEQ_SUMMARIES));
+
+  // the decoders' side of the handshake
+  a_frame_z_held :
+  assert property (s_frame_z_tvalid && !s_frame_z_tready |=> s_frame_z_tvalid && $stable(
+      {s_frame_z_tdata, s_frame_z_tlast}
+  ));
+
+  a_frame_x_held :
+  assert property (s_frame_x_tvalid && !s_frame_x_tready |=> s_frame_x_tvalid && $stable(
+      {s_frame_x_tdata, s_frame_x_tlast}
+  ));
+
+  // a status beat counts in the second cycle after its acceptance
+  a_invalid_z :
+  assert property (ev_invalid[0] == $past(
+      s_frame_z_tvalid && s_frame_z_tready && s_frame_z_tlast && !s_frame_z_tdata[FST_VALID], 2
+  ));
+
+  a_invalid_x :
+  assert property (ev_invalid[1] == $past(
+      s_frame_x_tvalid && s_frame_x_tready && s_frame_x_tlast && !s_frame_x_tdata[FST_VALID], 2
+  ));
+
+  // ==========================================================================
+  // Queues
+  // ==========================================================================
+
+  // the core's limit of four experiments in flight keeps every queue in bounds
+  a_summary_z_room :
+  assert property (summary_push[0] |-> summary_z_count < SEQ_SUMMARIES || result_joined);
+
+  a_summary_x_room :
+  assert property (summary_push[1] |-> summary_x_count < SEQ_SUMMARIES || result_joined);
+
+  a_summary_z_bound :
+  assert property (summary_z_count <= SEQ_SUMMARIES);
+
+  a_summary_x_bound :
+  assert property (summary_x_count <= SEQ_SUMMARIES);
+
+  a_raw_bound :
+  assert property (raw_count <= SEQ_RESULTS);
+
+  a_raw_room :
+  assert property (raw_valid |-> raw_count < SEQ_RESULTS || result_joined);
+
+  a_result_bound :
+  assert property (result_count <= SEQ_RESULTS);
+
+  a_result_valid_count :
+  assert property (m_result_tvalid == (result_count != 0));
+
+  // ==========================================================================
+  // Join
+  // ==========================================================================
+
+  // An entry joins from the second cycle after its push. The pushes of the
+  // previous cycle follow from the change of each count.
+  logic [31:0] raw_pushed;
+  logic [31:0] z_pushed;
+  logic [31:0] x_pushed;
+  logic        ripe;
+
+  assign raw_pushed = 32'($past(raw_valid));
+  assign z_pushed = summary_z_count - $past(summary_z_count) + 32'($past(result_joined));
+  assign x_pushed = summary_x_count - $past(summary_x_count) + 32'($past(result_joined));
+  assign ripe = raw_count > raw_pushed && summary_z_count > z_pushed && summary_x_count > x_pushed;
+
+  a_join_rule :
+  assert property (result_joined == (ripe && result_count < SEQ_RESULTS));
+
+  a_join_presents :
+  assert property (result_joined |=> m_result_tvalid);
+
+  // ==========================================================================
+  // Result stream
+  // ==========================================================================
+
+  a_result_held :
+  assert property (m_result_tvalid && !m_result_tready |=> m_result_tvalid && $stable(
+      m_result_tdata
+  ));
+
+  a_result_known :
+  assert property (m_result_tvalid |-> !$isunknown(m_result_tdata));
+
+  a_result_zeros :
+  assert property (m_result_tvalid |-> m_result_tdata[31:29] == '0 && m_result_tdata[63:48] == '0);
+
+  a_result_valid_bit :
+  assert property (m_result_tvalid |->
+    m_result_tdata[RES_VALID] == !(|m_result_tdata[RES_INVALID_X:RES_ORDER_Z]));
+
+  a_result_corrected :
+  assert property (m_result_tvalid |-> m_result_tdata[RES_CORRECTED] == (m_result_tdata[RES_RAW]
+      ^ (m_result_tdata[RES_BASIS] ? m_result_tdata[RES_FLIP_X] : m_result_tdata[RES_FLIP_Z])));
+
+  a_result_aborted :
+  assert property (m_result_tvalid && m_result_tdata[RES_ABORTED] |-> !m_result_tdata[RES_RAW]);
+
+  a_ev_result :
+  assert property (ev_result == $past(m_result_tvalid && m_result_tready));
+
+  logic                 result_seen_q;
+  logic [SEQ_EXP_W-1:0] result_exp_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_seen_q <= 1'b0;
+    end else if (m_result_tvalid && m_result_tready) begin
+      result_seen_q <= 1'b1;
+      result_exp_q  <= m_result_tdata[RES_EXP_LSB+:SEQ_EXP_W];
+    end
+  end
+
+  a_result_in_order :
+  assert property (m_result_tvalid |->
+    m_result_tdata[RES_EXP_LSB+:SEQ_EXP_W] == (result_seen_q ? result_exp_q + 1'b1 : '0));
+
+  // ==========================================================================
+  // Logical query
+  // ==========================================================================
+
+  a_value_needs_known :
+  assert property (lq_value |-> lq_known);
+
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+
+  c_summary_full :
+  cover property (!s_frame_z_tready || !s_frame_x_tready);
+
+  c_result_full :
+  cover property (result_count == SEQ_RESULTS);
+
+  c_join_back_to_back :
+  cover property (result_joined && $past(result_joined));
+
+  c_known :
+  cover property (lq_known);
+
+endmodule
