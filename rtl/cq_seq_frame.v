@@ -560,14 +560,18 @@ module cq_seq_frame #(
   // ==========================================================================
 
   // Both types can report an order error in one cycle, and the event is one
-  // bit wide, so the second one is counted in a later cycle.
+  // bit wide, so the second one is held and counted in a later cycle. The
+  // hold saturates, which a pair of streams of whole segments never reaches.
   reg  [PENDING_W-1:0] order_pending_reg;
   reg                  ev_order_reg;
   reg  [          1:0] ev_invalid_reg;
-  wire [PENDING_W-1:0] order_total;
+  wire                 order_both;
+  wire                 order_either;
+  wire                 order_held;
 
-  assign order_total = order_pending_reg + {{(PENDING_W - 1) {1'b0}}, order_event[TYPE_Z]}
-      + {{(PENDING_W - 1) {1'b0}}, order_event[TYPE_X]};
+  assign order_both   = order_event[TYPE_Z] & order_event[TYPE_X];
+  assign order_either = order_event[TYPE_Z] | order_event[TYPE_X];
+  assign order_held   = (order_pending_reg != {PENDING_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -575,10 +579,12 @@ module cq_seq_frame #(
       ev_order_reg      <= 1'b0;
       ev_invalid_reg    <= 2'b00;
     end else begin
-      ev_order_reg   <= (order_total != {PENDING_W{1'b0}});
+      ev_order_reg   <= order_either | order_held;
       ev_invalid_reg <= invalid_event;
-      if (order_total != {PENDING_W{1'b0}} && order_pending_reg != {PENDING_W{1'b1}}) begin
-        order_pending_reg <= order_total - 1'b1;
+      if (order_both && order_pending_reg != {PENDING_W{1'b1}}) begin
+        order_pending_reg <= order_pending_reg + 1'b1;
+      end else if (!order_either && order_held) begin
+        order_pending_reg <= order_pending_reg - 1'b1;
       end
     end
   end
