@@ -52,36 +52,36 @@ module cq_seq_frame #(
   /* verilator lint_on UNUSEDPARAM */
 
   // verilog_format: off
-  localparam integer WORD_W        = 32;
-  localparam integer WORD_COUNT_W  = $clog2(FRAME_WORDS + 1);
-  localparam integer SEGS_W        = SEQ_NSEG_W + 1;
-  localparam integer SUMMARY_W     = 3;
-  localparam integer SUMMARY_CNT_W = $clog2(SEQ_SUMMARIES + 1);
-  localparam integer RAW_W         = SEQ_EXP_W + SEQ_ROUNDS_W + 5;
-  localparam integer RAW_CNT_W     = $clog2(SEQ_RESULTS + 1);
-  localparam integer RESULT_W      = 64;
-  localparam integer PENDING_W     = 4;
-  localparam integer SNAP_EXP_WORD = FRAME_WORDS;
-  localparam integer SNAP_SPAN     = 16 * WORD_W;
-  // verilog_format: on
-
-  // summary fields
-  localparam integer SUM_FLIP = 0;
-  localparam integer SUM_ORDER = 1;
-  localparam integer SUM_INVALID = 2;
-
-  // raw-logical entry fields
-  localparam integer RAW_EXP_LSB = 0;
-  localparam integer RAW_ROUNDS_LSB = SEQ_EXP_W;
-  localparam integer RAW_LOGICAL = SEQ_EXP_W + SEQ_ROUNDS_W;
-  localparam integer RAW_ABORTED = RAW_LOGICAL + 1;
-  localparam integer RAW_BASIS = RAW_LOGICAL + 2;
-  localparam integer RAW_TIMING = RAW_LOGICAL + 3;
-  localparam integer RAW_READOUT = RAW_LOGICAL + 4;
+  localparam integer WORD_W         = 32;
+  localparam integer WORD_COUNT_W   = $clog2(FRAME_WORDS + 1);
+  localparam integer SEGS_W         = SEQ_NSEG_W + 1;
+  localparam integer SUMMARY_CNT_W  = $clog2(SEQ_SUMMARIES + 1);
+  localparam integer RAW_CNT_W      = $clog2(SEQ_RESULTS + 1);
+  localparam integer RESULT_W       = 64;
+  localparam integer PENDING_W      = 4;
+  localparam integer SNAP_EXP_WORD  = FRAME_WORDS;
+  localparam integer SNAP_SPAN      = 16 * WORD_W;
 
   // stream index of each type
-  localparam integer TYPE_Z = 0;
-  localparam integer TYPE_X = 1;
+  localparam integer TYPE_Z         = 0;
+  localparam integer TYPE_X         = 1;
+
+  // summary entry
+  localparam integer SUMMARY_W      = 3;
+  localparam integer SUM_FLIP       = 0;
+  localparam integer SUM_ORDER      = 1;
+  localparam integer SUM_INVALID    = 2;
+
+  // raw-logical entry
+  localparam integer RAW_W          = SEQ_EXP_W + SEQ_ROUNDS_W + 5;
+  localparam integer RAW_EXP_LSB    = 0;
+  localparam integer RAW_ROUNDS_LSB = SEQ_EXP_W;
+  localparam integer RAW_LOGICAL    = SEQ_EXP_W + SEQ_ROUNDS_W;
+  localparam integer RAW_ABORTED    = RAW_LOGICAL + 1;
+  localparam integer RAW_BASIS      = RAW_LOGICAL + 2;
+  localparam integer RAW_TIMING     = RAW_LOGICAL + 3;
+  localparam integer RAW_READOUT    = RAW_LOGICAL + 4;
+  // verilog_format: on
 
   // ==========================================================================
   // Stream inputs by type
@@ -339,11 +339,11 @@ module cq_seq_frame #(
         end
       end
 
-      assign summary_head[gt*SUMMARY_W+:SUMMARY_W]            = summary_reg[0];
 
       // ------------------------------------------------------------------------
       // Exports
       // ------------------------------------------------------------------------
+      assign summary_head[gt*SUMMARY_W+:SUMMARY_W]            = summary_reg[0];
       assign snap_frame[gt*SEQ_DATA+:SEQ_DATA]                = snap_frame_reg;
       assign snap_exp[gt*SEQ_EXP_W+:SEQ_EXP_W]                = snap_exp_reg;
       assign snap_taken[gt]                                   = snap_taken_reg;

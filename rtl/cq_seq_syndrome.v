@@ -5,47 +5,49 @@
 module cq_seq_syndrome #(
     parameter integer D = 17
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
+    input  wire                         clk,
+    input  wire                         rst_n,
     // entries from the collector
-    input  wire                           form_valid,
-    output wire                           form_ready,
-    input  wire [                    1:0] form_kind,
-    input  wire                           form_discarded,
-    input  wire                           form_first,
-    input  wire                           form_basis,
-    input  wire                           form_mode,
-    input  wire                           form_timing,
-    input  wire                           form_incomplete,
-    input  wire [                   15:0] form_exp,
-    input  wire [              D * D-1:0] form_value,
-    input  wire [              D * D-1:0] form_arrived,
+    input  wire                         form_valid,
+    output wire                         form_ready,
+    input  wire [                  1:0] form_kind,
+    input  wire                         form_discarded,
+    input  wire                         form_first,
+    input  wire                         form_basis,
+    input  wire                         form_mode,
+    input  wire                         form_timing,
+    input  wire                         form_incomplete,
+    input  wire [                 15:0] form_exp,
+    input  wire [            D * D-1:0] form_value,
+    input  wire [            D * D-1:0] form_arrived,
     // rounds into the FIFOs
-    output wire                           round_valid,
-    output wire [(D * D - 1) / 2 + 1 : 0] round_x,
-    output wire [(D * D - 1) / 2 + 1 : 0] round_z,
-    output wire                           round_skip,
-    output wire                           exp_closed,
+    output wire                         round_valid,
+    output wire [(D * D - 1) / 2 + 1:0] round_x,
+    output wire [(D * D - 1) / 2 + 1:0] round_z,
+    output wire                         round_skip,
+    output wire                         exp_closed,
     // raw logical to the tracker
-    output wire                           raw_valid,
-    output wire [                   15:0] raw_exp,
-    output wire                           raw_logical,
-    output wire                           raw_aborted,
-    output wire                           raw_basis,
-    output wire                           raw_timing,
-    output wire                           raw_readout,
-    output wire [                   15:0] raw_rounds,
+    output wire                         raw_valid,
+    output wire [                 15:0] raw_exp,
+    output wire                         raw_logical,
+    output wire                         raw_aborted,
+    output wire                         raw_basis,
+    output wire                         raw_timing,
+    output wire                         raw_readout,
+    output wire [                 15:0] raw_rounds,
     // counted events
-    output wire                           ev_round,
-    output wire                           ev_incomplete
+    output wire                         ev_round,
+    output wire                         ev_incomplete
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "cq_seq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // verilog_format: off
   localparam BASIS_Z = 1'b0;
   localparam BASIS_X = 1'b1;
+  // verilog_format: on
 
   // ==========================================================================
   // Entry decode
