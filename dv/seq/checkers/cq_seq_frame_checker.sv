@@ -123,16 +123,26 @@ module cq_seq_frame_checker #(
   // ==========================================================================
 
   // An entry joins from the second cycle after its push. The pushes of the
-  // previous cycle follow from the change of each count.
-  logic [31:0] raw_pushed;
+  // previous cycle follow from the change of each count, kept by hand.
+  logic        raw_valid_q;
+  logic [31:0] summary_z_count_q;
+  logic [31:0] summary_x_count_q;
+  logic        result_joined_q;
   logic [31:0] z_pushed;
   logic [31:0] x_pushed;
   logic        ripe;
 
-  assign raw_pushed = 32'($past(raw_valid));
-  assign z_pushed = summary_z_count - $past(summary_z_count) + 32'($past(result_joined));
-  assign x_pushed = summary_x_count - $past(summary_x_count) + 32'($past(result_joined));
-  assign ripe = raw_count > raw_pushed && summary_z_count > z_pushed && summary_x_count > x_pushed;
+  always_ff @(posedge clk) begin
+    raw_valid_q       <= raw_valid;
+    summary_z_count_q <= summary_z_count;
+    summary_x_count_q <= summary_x_count;
+    result_joined_q   <= result_joined;
+  end
+
+  assign z_pushed = summary_z_count - summary_z_count_q + 32'(result_joined_q);
+  assign x_pushed = summary_x_count - summary_x_count_q + 32'(result_joined_q);
+  assign ripe = raw_count > 32'(raw_valid_q) && summary_z_count > z_pushed
+      && summary_x_count > x_pushed;
 
   a_join_rule :
   assert property (result_joined == (ripe && result_count < SEQ_RESULTS));
