@@ -72,7 +72,8 @@ module cq_seq_timed_queue_checker #(
   // Shadow of the queue
   // ==========================================================================
   // Pending entries are neither presented nor dropped. The shown command
-  // was presented in an earlier cycle and is not yet accepted.
+  // was presented in an earlier cycle and is not yet accepted, and only its
+  // timestamp is kept.
 
   typedef struct packed {
     logic [SEQ_TIME_W-1:0] stamp;
@@ -82,7 +83,7 @@ module cq_seq_timed_queue_checker #(
   } entry_t;
 
   entry_t                  pending       [$];
-  entry_t                  shown;
+  logic   [SEQ_TIME_W-1:0] shown_stamp;
   logic                    shown_waiting;
   logic                    done_seen;
   logic   [SEQ_TIME_W-1:0] done_cycle;
@@ -102,7 +103,7 @@ module cq_seq_timed_queue_checker #(
   // release cycle of the head, max(timestamp, push + 2, previous done + 1)
   always_comb begin
     head = (pending.size() > 0) ? pending[0] : '0;
-    late = released ? (now != head.stamp) : (now != shown.stamp);
+    late = released ? (now != head.stamp) : (now != shown_stamp);
     earliest = {2'b00, head.stamp};
     if ({2'b00, head.pushed} + 2 > earliest) earliest = {2'b00, head.pushed} + 2;
     if (done_seen && {2'b00, done_cycle} + 1 > earliest) earliest = {2'b00, done_cycle} + 1;
@@ -112,13 +113,13 @@ module cq_seq_timed_queue_checker #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending.delete();
-      shown         <= '0;
+      shown_stamp   <= '0;
       shown_waiting <= 1'b0;
       done_seen     <= 1'b0;
       done_cycle    <= '0;
     end else begin
       if (released) begin
-        shown         <= head;
+        shown_stamp   <= head.stamp;
         shown_waiting <= ~m_cmd_tready;
         void'(pending.pop_front());
       end else if (accept) begin
