@@ -49,7 +49,7 @@ module cq_seq_round_fifo #(
   wire               bypass;
   wire               ram_write;
   wire               ram_read;
-  wire [  SLOTS-1:0] shift;
+  wire [  SLOTS-2:0] shift;
   wire [  SLOTS-1:0] fill;
   wire [  SLOTS-1:0] load;
   wire [  SLOTS-1:0] slot_valid_next;
@@ -69,7 +69,7 @@ module cq_seq_round_fifo #(
   assign ram_write       = wr_valid & ~bypass;
   assign ram_read        = room & (ram_count_reg != {COUNT_W{1'b0}});
 
-  assign shift           = {1'b0, slot_valid_reg[SLOTS-1:1] & {(SLOTS - 1) {accept}}};
+  assign shift           = slot_valid_reg[SLOTS-1:1] & {(SLOTS - 1) {accept}};
   assign fill            = fill_pos & {SLOTS{fetch_reg}};
   assign load            = write_pos & {SLOTS{bypass}};
   assign slot_valid_next = after_pop | fill | load;
@@ -79,21 +79,23 @@ module cq_seq_round_fifo #(
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      wire [WIDTH-1:0] shift_word;
-
       if (slot < SLOTS - 1) begin : g_shift
-        assign shift_word = slot_reg[slot+1];
-      end else begin : g_last
-        assign shift_word = {WIDTH{1'b0}};
-      end
-
-      always @(posedge clk) begin
-        if (shift[slot]) begin
-          slot_reg[slot] <= shift_word;
-        end else if (fill[slot]) begin
-          slot_reg[slot] <= ram_rdata;
-        end else if (load[slot]) begin
-          slot_reg[slot] <= wr_data;
+        always @(posedge clk) begin
+          if (shift[slot]) begin
+            slot_reg[slot] <= slot_reg[slot+1];
+          end else if (fill[slot]) begin
+            slot_reg[slot] <= ram_rdata;
+          end else if (load[slot]) begin
+            slot_reg[slot] <= wr_data;
+          end
+        end
+      end else begin : g_tail
+        always @(posedge clk) begin
+          if (fill[slot]) begin
+            slot_reg[slot] <= ram_rdata;
+          end else if (load[slot]) begin
+            slot_reg[slot] <= wr_data;
+          end
         end
       end
     end

@@ -154,8 +154,8 @@ module cq_seq_timed_queue #(
   wire               bypass;
   wire               ram_write;
   wire               ram_read;
-  wire [  SLOTS-1:0] shift;
-  wire [  SLOTS-1:0] fill;
+  wire [  SLOTS-2:0] shift;
+  wire [  SLOTS-1:1] fill;
   wire [  SLOTS-1:0] load;
   wire [  SLOTS-1:0] slot_valid_next;
 
@@ -169,30 +169,40 @@ module cq_seq_timed_queue #(
   assign ram_read        = room & ~flush & (ram_count_reg != {COUNT_W{1'b0}});
 
   // slot 0 never takes a RAM word
-  assign shift           = {1'b0, slot_valid_reg[SLOTS-1:1] & {(SLOTS - 1) {take}}};
-  assign fill            = {fill_pos[SLOTS-1:1] & {(SLOTS - 1) {fetch_reg}}, 1'b0};
+  assign shift           = slot_valid_reg[SLOTS-1:1] & {(SLOTS - 1) {take}};
+  assign fill            = fill_pos[SLOTS-1:1] & {(SLOTS - 1) {fetch_reg}};
   assign load            = push_pos & {SLOTS{bypass}};
-  assign slot_valid_next = after_take | fill | load;
+  assign slot_valid_next = after_take | {fill, 1'b0} | load;
 
   genvar slot;
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      wire [ENTRY_W-1:0] shift_entry;
-
-      if (slot < SLOTS - 1) begin : g_shift
-        assign shift_entry = slot_reg[slot+1];
-      end else begin : g_last
-        assign shift_entry = {ENTRY_W{1'b0}};
-      end
-
-      always @(posedge clk) begin
-        if (shift[slot]) begin
-          slot_reg[slot] <= shift_entry;
-        end else if (fill[slot]) begin
-          slot_reg[slot] <= ram_rdata;
-        end else if (load[slot]) begin
-          slot_reg[slot] <= push_entry;
+      if (slot == 0) begin : g_head
+        always @(posedge clk) begin
+          if (shift[slot]) begin
+            slot_reg[slot] <= slot_reg[slot+1];
+          end else if (load[slot]) begin
+            slot_reg[slot] <= push_entry;
+          end
+        end
+      end else if (slot < SLOTS - 1) begin : g_middle
+        always @(posedge clk) begin
+          if (shift[slot]) begin
+            slot_reg[slot] <= slot_reg[slot+1];
+          end else if (fill[slot]) begin
+            slot_reg[slot] <= ram_rdata;
+          end else if (load[slot]) begin
+            slot_reg[slot] <= push_entry;
+          end
+        end
+      end else begin : g_tail
+        always @(posedge clk) begin
+          if (fill[slot]) begin
+            slot_reg[slot] <= ram_rdata;
+          end else if (load[slot]) begin
+            slot_reg[slot] <= push_entry;
+          end
         end
       end
     end
