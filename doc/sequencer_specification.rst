@@ -511,7 +511,10 @@ The core and the queue each have a read port on the latest-result table.
 The QID given in cycle ``c`` returns valid, value and stored residue in
 ``c + 1``, as the table stood at the end of ``c - 1``. The core's logical
 query (type, experiment, segment count) returns known and value one cycle
-later in the same way.
+later in the same way. The QIDs and the query are combinational at their
+source, because the core forms them from the instruction leaving the RAM and
+the queue from the acceptance of the command ahead, so the table's read
+register takes a late address.
 
 9.4 Collector to former
 -----------------------
