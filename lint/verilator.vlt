@@ -21,3 +21,14 @@ lint_off -rule DECLFILENAME -file "*/asap7_macro_stubs.v"
 lint_off -rule VARHIDDEN -file "*rtl/cq_peeler.v" -match "*'node_addr'"
 lint_off -rule VARHIDDEN -file "*rtl/cq_peel_forest.v" -match "*'node_addr'"
 lint_off -rule VARHIDDEN -file "*rtl/cq_engine_layout.vh" -match "*'pack_entry'"
+
+// ----------------------------------------------------------------------------
+// Collector inputs
+// ----------------------------------------------------------------------------
+// The collector counts each round deadline down from the trigger report
+// instead of comparing against the time, so its time port, fixed by the top
+// level, is unread. Bit 23 of a result beat is ignored by the interface.
+// The abort port name, also fixed by the top level, is a C++ word.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cq_seq_collect.v" -match "*'now'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cq_seq_collect.v" -match "*'s_meas_tdata'*"
+lint_off -rule SYMRSVDWORD -file "*rtl/cq_seq_collect.v" -match "*'abort'*"
