@@ -283,7 +283,8 @@ module cq_seq_collect #(
   assign map_rdata  = map_rdata_reg;
 
   reg                       s2_valid_reg;
-  reg                       s2_hit_reg;
+  reg                       s2_live_reg;
+  reg                       s2_done_reg;
   reg [         SLOT_W-1:0] s2_slot_reg;
   reg [     SEQ_RTAG_W-1:0] s2_rtag_reg;
   reg [          LANES-1:0] s2_lane_valid_reg;
@@ -296,11 +297,15 @@ module cq_seq_collect #(
   always @(posedge clk) begin
     if (!rst_n) begin
       s2_valid_reg      <= 1'b0;
+      s2_live_reg       <= 1'b0;
+      s2_done_reg       <= 1'b0;
       s2_lane_valid_reg <= {LANES{1'b0}};
       s2_elig_reg       <= {LANES{1'b0}};
       s2_uniq_reg       <= {LANES{1'b0}};
     end else begin
       s2_valid_reg      <= s1_valid_reg;
+      s2_live_reg       <= s1_valid_reg & s1_hit_reg & s1_in_range_reg;
+      s2_done_reg       <= slot_done_reg[s1_slot_reg] | done_now[s1_slot_reg];
       s2_lane_valid_reg <= s1_lane_valid;
       s2_elig_reg       <= s1_elig;
       s2_uniq_reg       <= s1_uniq;
@@ -309,7 +314,6 @@ module cq_seq_collect #(
 
   always @(posedge clk) begin
     if (s1_valid_reg) begin
-      s2_hit_reg  <= s1_hit_reg & s1_in_range_reg;
       s2_slot_reg <= s1_slot_reg;
       s2_rtag_reg <= s1_rtag_reg;
       s2_bits_reg <= s1_bits_reg;
@@ -334,8 +338,10 @@ module cq_seq_collect #(
   reg  [SEQ_SLOT_BITS-1:0] set_bits;
   reg  [SEQ_SLOT_BITS-1:0] set_value;
 
-  // a completion by an earlier beat closes the slot for this one
-  assign s2_open    = s2_valid_reg & s2_hit_reg & ~slot_done_reg[s2_slot_reg];
+  // A completion by an earlier beat closes the slot for this one. The done
+  // flag of the slot is looked up a stage early, with the completion of the
+  // beat ahead forwarded, to keep the lookup off the completion path.
+  assign s2_open    = s2_live_reg & ~s2_done_reg;
   assign s2_take    = s2_uniq_reg & {LANES{s2_open}};
   assign s2_arrived = slot_arrived_reg[s2_slot_reg];
   assign s2_value   = slot_value_reg[s2_slot_reg];

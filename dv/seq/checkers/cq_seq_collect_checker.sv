@@ -66,6 +66,7 @@ module cq_seq_collect_checker #(
   logic [SEQ_TAG_W-1:0] handed_count;
   logic                 alloc_seen;
   logic [SEQ_TAG_W-1:0] last_alloc_tag;
+  logic [SEQ_TAG_W-1:0] close_count;
 
   assign handover      = form_valid & form_ready;
   assign slot_handover = handover & form_slot_entry;
@@ -76,7 +77,9 @@ module cq_seq_collect_checker #(
       handed_count   <= '0;
       alloc_seen     <= 1'b0;
       last_alloc_tag <= '0;
+      close_count    <= '0;
     end else begin
+      if (close_valid) close_count <= alloc_count + SEQ_TAG_W'(alloc_valid);
       if (alloc_valid) begin
         alloc_count    <= alloc_count + 1'b1;
         alloc_seen     <= 1'b1;
@@ -181,7 +184,7 @@ module cq_seq_collect_checker #(
 
   a_close_last :
   assert property (handover && form_kind == FORM_CLOSE |->
-                   handed_count == alloc_count && form_arrived == '0)
+                   handed_count == close_count && form_arrived == '0)
   else $error("closing entry before an allocated slot");
 
   a_close_pending :
