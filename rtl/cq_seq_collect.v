@@ -87,8 +87,8 @@ module cq_seq_collect #(
 
   // sized limits and offsets
   localparam [SEQ_FEEDLINE_W:0] FEEDLINES = NUM_FEEDLINES[SEQ_FEEDLINE_W:0];
-  localparam [SEQ_INDEX_W-1:0]  DATA_N    = SEQ_DATA[SEQ_INDEX_W-1:0];
-  localparam [SEQ_INDEX_W-1:0]  STABS_N   = SEQ_STABS[SEQ_INDEX_W-1:0];
+  localparam [SEQ_INDEX_W-1:0]  DATA_QUBITS    = SEQ_DATA[SEQ_INDEX_W-1:0];
+  localparam [SEQ_INDEX_W-1:0]  STABILIZERS   = SEQ_STABS[SEQ_INDEX_W-1:0];
   localparam [SEQ_QID_W-1:0]    X_BASE    = SEQ_QID_X_BASE[SEQ_QID_W-1:0];
   localparam [SEQ_QID_W-1:0]    Z_BASE    = SEQ_QID_Z_BASE[SEQ_QID_W-1:0];
   // verilog_format: on
@@ -215,8 +215,8 @@ module cq_seq_collect #(
   // ==========================================================================
 
   wire [           LANES-1:0] s1_lane_valid;
-  wire [           LANES-1:0] s1_elig;
-  wire [           LANES-1:0] s1_uniq;
+  wire [           LANES-1:0] s1_eligible;
+  wire [           LANES-1:0] s1_unique;
   wire [     LANES*POS_W-1:0] s1_pos;
   wire [ LANES*SEQ_QID_W-1:0] s1_qid;
   wire [LANES*MAP_SLOT_W-1:0] s1_key;
@@ -233,14 +233,14 @@ module cq_seq_collect #(
       assign index = map_entry[lane*MAP_SLOT_W+:SEQ_INDEX_W];
       assign is_data = role == ROLE_DATA;
       assign role_ok = s1_final_reg ? is_data : (role == ROLE_X || role == ROLE_Z);
-      assign index_ok = is_data ? index < DATA_N : index < STABS_N;
+      assign index_ok = is_data ? index < DATA_QUBITS : index < STABILIZERS;
 
       assign s1_lane_valid[lane] = s1_valid_reg & s1_mask_reg[lane];
-      assign s1_elig[lane] = s1_lane_valid[lane] & s1_in_range_reg & s1_hit_reg & role_ok &
+      assign s1_eligible[lane] = s1_lane_valid[lane] & s1_in_range_reg & s1_hit_reg & role_ok &
           index_ok;
       assign s1_key[lane*MAP_SLOT_W+:MAP_SLOT_W] = {role, index};
 
-      assign s1_pos[lane*POS_W+:POS_W] = (role == ROLE_Z) ? index + STABS_N : index;
+      assign s1_pos[lane*POS_W+:POS_W] = (role == ROLE_Z) ? index + STABILIZERS : index;
       assign s1_qid[lane*SEQ_QID_W+:SEQ_QID_W] = qid_of(role, index);
     end
   endgenerate
@@ -255,7 +255,7 @@ module cq_seq_collect #(
     repeat_lane = {LANES{1'b0}};
     for (this_lane = 1; this_lane < LANES; this_lane = this_lane + 1) begin
       for (prior = 0; prior < this_lane; prior = prior + 1) begin
-        if (s1_elig[prior] &&
+        if (s1_eligible[prior] &&
             s1_key[prior*MAP_SLOT_W+:MAP_SLOT_W] == s1_key[this_lane*MAP_SLOT_W+:MAP_SLOT_W]) begin
           repeat_lane[this_lane] = 1'b1;
         end
@@ -263,7 +263,7 @@ module cq_seq_collect #(
     end
   end
 
-  assign s1_uniq = s1_elig & ~repeat_lane;
+  assign s1_unique = s1_eligible & ~repeat_lane;
 
   // register answer of the map window
   reg             map_rvalid_reg;
@@ -288,8 +288,8 @@ module cq_seq_collect #(
   reg [         SLOT_W-1:0] s2_slot_reg;
   reg [     SEQ_RTAG_W-1:0] s2_rtag_reg;
   reg [          LANES-1:0] s2_lane_valid_reg;
-  reg [          LANES-1:0] s2_elig_reg;
-  reg [          LANES-1:0] s2_uniq_reg;
+  reg [          LANES-1:0] s2_eligible_reg;
+  reg [          LANES-1:0] s2_unique_reg;
   reg [          LANES-1:0] s2_bits_reg;
   reg [    LANES*POS_W-1:0] s2_pos_reg;
   reg [LANES*SEQ_QID_W-1:0] s2_qid_reg;
@@ -300,15 +300,15 @@ module cq_seq_collect #(
       s2_live_reg       <= 1'b0;
       s2_done_reg       <= 1'b0;
       s2_lane_valid_reg <= {LANES{1'b0}};
-      s2_elig_reg       <= {LANES{1'b0}};
-      s2_uniq_reg       <= {LANES{1'b0}};
+      s2_eligible_reg   <= {LANES{1'b0}};
+      s2_unique_reg     <= {LANES{1'b0}};
     end else begin
       s2_valid_reg      <= s1_valid_reg;
       s2_live_reg       <= s1_valid_reg & s1_hit_reg & s1_in_range_reg;
       s2_done_reg       <= slot_done_reg[s1_slot_reg] | done_now[s1_slot_reg];
       s2_lane_valid_reg <= s1_lane_valid;
-      s2_elig_reg       <= s1_elig;
-      s2_uniq_reg       <= s1_uniq;
+      s2_eligible_reg   <= s1_eligible;
+      s2_unique_reg     <= s1_unique;
     end
   end
 
@@ -342,7 +342,7 @@ module cq_seq_collect #(
   // flag of the slot is looked up a stage early, with the completion of the
   // beat ahead forwarded, to keep the lookup off the completion path.
   assign s2_open    = s2_live_reg & ~s2_done_reg;
-  assign s2_take    = s2_uniq_reg & {LANES{s2_open}};
+  assign s2_take    = s2_unique_reg & {LANES{s2_open}};
   assign s2_arrived = slot_arrived_reg[s2_slot_reg];
   assign s2_value   = slot_value_reg[s2_slot_reg];
   assign s2_final   = slot_final_reg[s2_slot_reg];
@@ -382,8 +382,8 @@ module cq_seq_collect #(
       assign seen                = s2_arrived_span[s2_pos_reg[lane*POS_W+:POS_W]];
 
       assign s2_accept[lane]     = s2_take[lane] & ~seen;
-      assign s2_duplicate[lane]  = s2_elig_reg[lane] & s2_open & ~s2_accept[lane];
-      assign s2_unexpected[lane] = s2_lane_valid_reg[lane] & ~(s2_elig_reg[lane] & s2_open);
+      assign s2_duplicate[lane]  = s2_eligible_reg[lane] & s2_open & ~s2_accept[lane];
+      assign s2_unexpected[lane] = s2_lane_valid_reg[lane] & ~(s2_eligible_reg[lane] & s2_open);
     end
   endgenerate
 
