@@ -161,7 +161,7 @@ module cq_seq_collect #(
   wire [MAP_ADDR_W-1:0] map_raddr;
   wire [     MAP_W-1:0] map_entry;
 
-  assign map_read  = beat_take | map_re;
+  assign map_read  = (beat_take & beat_in_range) | map_re;
   assign map_raddr = map_re ? map_addr[MAP_ADDR_W-1:0] : beat_feedline[MAP_ADDR_W-1:0];
 
   cq_ram_1r1w #(
