@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, tests, synthesis lint and synthesis of cq_decoder
+# Makefile : lint, tests, synthesis lint and synthesis of both blocks
 # ============================================================================
 
 include tools/tools.mk
@@ -28,6 +28,15 @@ PARAMS_d17      := D=17 CHECK_TYPE=0
 PARAMS_d3       := D=3 CHECK_TYPE=0
 PARAMS_d5       := D=5 CHECK_TYPE=0
 PARAMS_d5_xcheck := D=5 CHECK_TYPE=1
+
+# Sequencer: its own top and file lists, linted and elaborated beside the
+# decoder
+SEQ_TOP         := cq_sequencer
+SEQ_LIST        := rtl/cq_sequencer.f
+SEQ_ASAP7_LIST  := rtl/cq_sequencer_asap7.f
+SEQ_BUILDS      := seq_d17 seq_d5
+PARAMS_seq_d17  := D=17
+PARAMS_seq_d5   := D=5
 
 # ----------------------------------------------------------------------------
 # Open lint tools
@@ -77,7 +86,9 @@ endef
 .PHONY: ci tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal equiv coverage mutants elab synth clean help \
         pnr pnr-unit gate gate-smoke gate-reset \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
-        lint-verilator-asap7 lint-slang-asap7 elab-asap7
+        lint-verilator-asap7 lint-slang-asap7 elab-asap7 lint-v2005-seq \
+        $(SEQ_BUILDS:%=lint-verilator-%) $(SEQ_BUILDS:%=lint-slang-%) $(SEQ_BUILDS:%=elab-%) \
+        lint-verilator-seq_asap7 lint-slang-seq_asap7 elab-seq_asap7 synth-seq
 
 help:
 	@echo "make lint   Verilator and slang lint of every shipped build, Verible format and lint"
@@ -85,6 +96,7 @@ help:
 	@echo "make perf   throughput, latency, burst and low-weight targets at D=17"
 	@echo "make elab   synthesis lint: latches, loops, undriven and multiple drivers"
 	@echo "make synth  synthesis at D=17 with four engines, ASAP7 slow corner"
+	@echo "make synth-seq  synthesis of the sequencer at D=17, ASAP7 slow corner"
 	@echo "make pnr    layout and equivalence of the stable units (UNIT=NAME for one)"
 	@echo "make gate   decoder netlist: smoke test and reset from unknown state"
 	@echo "make formal    SymbiYosys proofs at D=3"
@@ -113,7 +125,7 @@ tools-check:
 # ============================================================================
 # Lint
 # ============================================================================
-lint: lint-verilator lint-slang lint-format lint-verible lint-v2005
+lint: lint-verilator lint-slang lint-format lint-verible lint-v2005 lint-v2005-seq
 
 # The RTL is Verilog-2005. Icarus in that mode refuses SystemVerilog while
 # it parses, so the small D = 3 build serves for all of them, because the
@@ -127,8 +139,58 @@ lint-v2005:
 	  $$(grep '^rtl/.*\.v$$' $(RTL_LIST)) > $(LINT_DIR)/v2005_d3.log 2>&1 \
 	  || { cat $(LINT_DIR)/v2005_d3.log; exit 1; }
 
-lint-verilator: $(BUILDS:%=lint-verilator-%) lint-verilator-asap7
-lint-slang: $(BUILDS:%=lint-slang-%) lint-slang-asap7
+lint-verilator: $(BUILDS:%=lint-verilator-%) lint-verilator-asap7 \
+                $(SEQ_BUILDS:%=lint-verilator-%) lint-verilator-seq_asap7
+lint-slang: $(BUILDS:%=lint-slang-%) lint-slang-asap7 \
+            $(SEQ_BUILDS:%=lint-slang-%) lint-slang-seq_asap7
+
+lint-v2005-seq:
+	$(call require_tools,$(IVERILOG))
+	$(call require_files,$(SEQ_LIST))
+	@mkdir -p $(LINT_DIR)
+	@echo "verilog-2005 elaboration seq_d17 ($(PARAMS_seq_d17))"
+	@$(IVERILOG) -g2005 -o /dev/null -s $(SEQ_TOP) -I rtl $(addprefix -P$(SEQ_TOP).,$(PARAMS_seq_d17)) \
+	  $$(grep '^rtl/.*\.v$$' $(SEQ_LIST)) > $(LINT_DIR)/v2005_seq_d17.log 2>&1 \
+	  || { cat $(LINT_DIR)/v2005_seq_d17.log; exit 1; }
+
+$(SEQ_BUILDS:%=lint-verilator-%): lint-verilator-%:
+	$(call require_tools,$(VERILATOR))
+	$(call require_files,$(SEQ_LIST) $(VERILATOR_WAIVERS))
+	@mkdir -p $(LINT_DIR)
+	@echo "verilator lint $* ($(PARAMS_$*))"
+	@$(VERILATOR) --lint-only -Wall --top-module $(SEQ_TOP) $(VERILATOR_WAIVERS) \
+	  $(addprefix -G,$(PARAMS_$*)) -f $(SEQ_LIST) > $(LINT_DIR)/verilator_$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/verilator_$*.log; exit 1; }
+
+$(SEQ_BUILDS:%=lint-slang-%): lint-slang-%:
+	$(call require_tools,$(SLANG))
+	$(call require_files,$(SEQ_LIST) $(SLANG_WAIVERS))
+	@mkdir -p $(LINT_DIR)
+	@echo "slang $* ($(PARAMS_$*))"
+	@$(SLANG) --quiet -Werror --top $(SEQ_TOP) -f $(SLANG_WAIVERS) $(addprefix -G ,$(PARAMS_$*)) \
+	  -f $(SEQ_LIST) > $(LINT_DIR)/slang_$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/slang_$*.log; exit 1; }
+
+lint-verilator-seq_asap7: $(MACRO_STUBS)
+	$(call require_tools,$(VERILATOR))
+	$(call require_files,$(SEQ_ASAP7_LIST) $(VERILATOR_WAIVERS))
+	$(call require_macros)
+	@mkdir -p $(LINT_DIR)
+	@echo "verilator lint sequencer asap7 view ($(PARAMS_seq_d17))"
+	@$(VERILATOR) --lint-only -Wall --top-module $(SEQ_TOP) $(VERILATOR_WAIVERS) \
+	  $(addprefix -G,$(PARAMS_seq_d17)) -f $(SEQ_ASAP7_LIST) $(MACRO_STUBS) \
+	  > $(LINT_DIR)/verilator_seq_asap7.log 2>&1 \
+	  || { cat $(LINT_DIR)/verilator_seq_asap7.log; exit 1; }
+
+lint-slang-seq_asap7: $(MACRO_STUBS)
+	$(call require_tools,$(SLANG))
+	$(call require_files,$(SEQ_ASAP7_LIST) $(SLANG_WAIVERS))
+	$(call require_macros)
+	@mkdir -p $(LINT_DIR)
+	@echo "slang sequencer asap7 view ($(PARAMS_seq_d17))"
+	@$(SLANG) --quiet -Werror --top $(SEQ_TOP) -f $(SLANG_WAIVERS) $(addprefix -G ,$(PARAMS_seq_d17)) \
+	  -f $(SEQ_ASAP7_LIST) $(MACRO_STUBS) > $(LINT_DIR)/slang_seq_asap7.log 2>&1 \
+	  || { cat $(LINT_DIR)/slang_seq_asap7.log; exit 1; }
 
 $(BUILDS:%=lint-verilator-%): lint-verilator-%:
 	$(call require_tools,$(VERILATOR))
@@ -251,7 +313,28 @@ perf-%:
 # ============================================================================
 ELAB_DIR := $(BUILD_DIR)/elab
 
-elab: $(BUILDS:%=elab-%) elab-asap7
+elab: $(BUILDS:%=elab-%) elab-asap7 $(SEQ_BUILDS:%=elab-%) elab-seq_asap7
+
+$(SEQ_BUILDS:%=elab-%): elab-%:
+	$(call require_tools,$(SYNTH))
+	$(call require_files,$(SEQ_LIST))
+	@mkdir -p $(ELAB_DIR)
+	@echo "synthesis lint $* ($(PARAMS_$*))"
+	@$(SYNTH_LINT) --top $(SEQ_TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(SEQ_LIST) \
+	  > $(ELAB_DIR)/$*.log 2>&1 \
+	  || { cat $(ELAB_DIR)/$*.log; exit 1; }
+
+elab-seq_asap7: $(MACRO_STUBS)
+	$(call require_tools,$(SYNTH))
+	$(call require_macros)
+	$(call require_files,$(SEQ_ASAP7_LIST))
+	@mkdir -p $(ELAB_DIR)
+	@echo "synthesis lint sequencer asap7 view ($(PARAMS_seq_d17)), macros as black boxes"
+	@$(SYNTH_LINT) --top $(SEQ_TOP) $(addprefix -G ,$(PARAMS_seq_d17)) -f $(SEQ_ASAP7_LIST) \
+	  $(SYNTH_LINT_MODEL) $(MACRO_STUBS) \
+	  $(addprefix $(SYNTH_LINT_BLACKBOX) ,$(ASAP7_MACROS)) \
+	  > $(ELAB_DIR)/seq_asap7.log 2>&1 \
+	  || { cat $(ELAB_DIR)/seq_asap7.log; exit 1; }
 
 $(BUILDS:%=elab-%): elab-%:
 	$(call require_tools,$(SYNTH))
@@ -304,6 +387,30 @@ synth:
 	  --slice-instance $(SYNTH_SLICE_INSTANCE) --slice-macro-limit $(SYNTH_SLICE_MACROS) \
 	  --macro-limit $(SYNTH_DESIGN_MACROS) \
 	  | tee $(SYNTH_DIR)/summary.rpt
+
+# The sequencer is synthesized whole at full size, with its own
+# constraints. Its macro limit is the design's.
+SEQ_SYNTH_DIR    := $(BUILD_DIR)/synth_seq
+SEQ_SYNTH_PARAMS := D=17 NUM_FEEDLINES=80
+SEQ_SYNTH_SDC    := syn/cq_sequencer.sdc
+
+synth-seq:
+	$(call require_tools,$(SYNTH) $(PYTHON))
+	$(call require_macros)
+	$(call require_files,$(SEQ_ASAP7_LIST) $(SEQ_SYNTH_SDC) $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS))
+	@mkdir -p $(SEQ_SYNTH_DIR)
+	@echo "synthesis of $(SEQ_TOP) ($(SEQ_SYNTH_PARAMS)), log in $(SEQ_SYNTH_DIR)/synth.log"
+	@SYN_TOP=$(SEQ_TOP) SYN_FILELIST=$(SEQ_ASAP7_LIST) SYN_PARAMS="$(SEQ_SYNTH_PARAMS)" \
+	  SYN_LIBS="$(ASAP7_WC_LIBS)" SYN_MACRO_LIBS="$(ASAP7_MACRO_LIBS)" \
+	  SYN_MACROS="$(ASAP7_MACROS)" SYN_DONT_USE="$(ASAP7_DONT_USE)" \
+	  SYN_SDC=$(SEQ_SYNTH_SDC) SYN_OUT=$(SEQ_SYNTH_DIR) SYN_THREADS=$(SYNTH_THREADS) \
+	  $(SYNTH_RUN) $(SEQ_SYNTH_DIR)/synth.run.json $(SYNTH_SCRIPT) \
+	  > $(SEQ_SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -n 40 $(SEQ_SYNTH_DIR)/synth.log; echo "error: synthesis failed"; exit 1; }
+	@$(PYTHON) $(SYNTH_REPORT) --out $(SEQ_SYNTH_DIR) --top $(SEQ_TOP) --log $(SEQ_SYNTH_DIR)/synth.log \
+	  --liberty $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS) --macros $(ASAP7_MACROS) \
+	  --macro-limit $(SYNTH_DESIGN_MACROS) --worst-paths 10 \
+	  | tee $(SEQ_SYNTH_DIR)/summary.rpt
 
 # ============================================================================
 # Layout
@@ -410,7 +517,7 @@ GATE_MACRO_MODELS  = $(addprefix dv/models/,$(addsuffix .v,$(ASAP7_MACROS)))
 GATE_RESET_TB     := pnr/tb_gate_reset.sv
 GATE_TEST         ?= smoke
 GATE_RTL           = $(filter rtl/%,$(shell cat $(ASAP7_LIST) 2>/dev/null)) $(wildcard rtl/*.vh)
-GATE_MODEL_SRCS    = $(filter-out %/cq_model_test.cpp,$(wildcard dv/model/*.cpp))
+GATE_MODEL_SRCS    = $(filter-out %/cq_model_test.cpp %/cq_case_search.cpp,$(wildcard dv/model/*.cpp))
 GATE_CXX_FLAGS    := -std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/tb) -I$(abspath include) \
                      -DCQ_D=17 -DCQ_CHECK_TYPE=0 -DCQ_MAX_DEFECTS=1024 -DCQ_NUM_ENGINES=4 -DCQ_RING_SLOTS=8
 GATE_VFLAGS       := --cc --exe --build -Wno-fatal -x-assign unique --x-initial unique --build-jobs 2 \
