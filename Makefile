@@ -34,9 +34,8 @@ PARAMS_d5_xcheck := D=5 CHECK_TYPE=1
 SEQ_TOP         := cq_sequencer
 SEQ_LIST        := rtl/cq_sequencer.f
 SEQ_ASAP7_LIST  := rtl/cq_sequencer_asap7.f
-SEQ_BUILDS      := seq_d17 seq_d5
+SEQ_BUILDS      := seq_d17
 PARAMS_seq_d17  := D=17
-PARAMS_seq_d5   := D=5
 
 # ----------------------------------------------------------------------------
 # Open lint tools
