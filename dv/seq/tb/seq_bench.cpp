@@ -60,7 +60,7 @@ void SeqBench::mismatch(const std::string& port, const std::string& expected, co
   std::printf("  MISMATCH test %s seed %" PRIu64 " cycle %" PRIu64 "%s port %s expected %s got %s\n", test_.c_str(),
               seed_, now_, in_reset_ ? " (in reset)" : "", port.c_str(), expected.c_str(), got.c_str());
   std::fflush(stdout);
-  stopped_ = true;
+  if (++mismatches_ > options_.keep_going) stopped_ = true;
 }
 
 void SeqBench::note(const std::string& text) const {

@@ -25,6 +25,7 @@ struct Options {
   bool seed_given = false;
   int verbose = 0;
   bool trace = false;             // model event trace on stderr
+  int keep_going = 0;             // mismatches printed before a test stops, for triage
   long watchdog = 0;              // 0: the test's own limit
   std::vector<std::string> args;  // for the Verilator context
 };
@@ -126,7 +127,7 @@ class SeqBench {
   std::unique_ptr<SeqDevice> dut_, ref_;
   uint64_t now_ = 0, total_ = 0;
   bool in_reset_ = true;
-  int failures_ = 0, messages_ = 0;
+  int failures_ = 0, messages_ = 0, mismatches_ = 0;
   bool stopped_ = false;
   bool watchdog_fired_ = false;
   int assertion_errors_ = 0;

@@ -686,6 +686,48 @@ bool test_pslverr(const Options& options, uint64_t seed) {
   return conclude(bench);
 }
 
+// STATUS occupancy fields in known states: commands waiting for their
+// stamps, a command held on the port, and rounds held by stalled decoders
+bool test_status_fields(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "status_fields", seed);
+  prepare(bench);
+  Program program;
+  program.add(retime(3000));
+  for (int i = 0; i < 10; ++i) program.add(play(10 * i, 0x40 + i, 0, 0));
+  program.add(halt());
+  bench.load_program(program);
+  bench.run_program(0);
+  bench.run_apb();
+  uint64_t run = bench.last_access_cycle();
+  bench.run_cycles(100);
+  bench.read(seqreg::STATUS, nullptr);  // ten commands waiting, none presented
+  bench.run_apb();
+  bench.cmd_ready.hold_low(run + 2900, run + 3300);
+  bench.run_until([&] { return bench.now() >= run + 3100; }, 10000, "command hold");
+  bench.read(seqreg::STATUS, nullptr);  // head presented and held
+  bench.run_apb();
+  bench.run_cycles(600);
+  bench.read(seqreg::STATUS, nullptr);  // queue empty
+  bench.run_apb();
+
+  // Rounds held in both FIFOs
+  plan(bench, 0, 0, 6);
+  Program second(0x40);
+  second.experiment(0, 0, 6, 50, kPeriod);
+  second.add(halt());
+  bench.decoder_x.ready.hold_low(bench.now(), bench.now() + 4000);
+  bench.decoder_z.ready.hold_low(bench.now(), bench.now() + 3000);
+  bench.load_program(second);
+  bench.run_program(second.base());
+  bench.run_apb();
+  bench.run_cycles(2800);
+  bench.read(seqreg::STATUS, nullptr);
+  bench.read(seqreg::PEAK_FIFO, nullptr);
+  bench.run_apb();
+  bench.finish_program(1, 40000);
+  return conclude(bench);
+}
+
 // ============================================================================
 // Abort in mid-experiment
 // ============================================================================
@@ -1239,6 +1281,7 @@ void register_tests() {
   add("err_invalid", test_err_invalid);
   add("prog_errors", test_prog_errors);
   add("pslverr", test_pslverr);
+  add("status_fields", test_status_fields);
   add("abort", test_abort);
   add("noise_z_reset", test_noise_z_reset);
   add("noise_z_noreset", test_noise_z_noreset);
@@ -1284,9 +1327,10 @@ int main(int argc, char** argv) {
     } else if (starts_with(body, "watchdog=")) options.watchdog = std::atol(body.c_str() + 9);
     else if (body == "verbose") options.verbose = 1;
     else if (body == "trace") options.trace = true;
+    else if (starts_with(body, "keep_going=")) options.keep_going = std::atoi(body.c_str() + 11);
     else if (body == "list") list = true;
     else {
-      std::printf("usage: tb [+test=NAME|all|A,B] [+seed=N] [+watchdog=N] [+verbose] [+trace] [+list]\n");
+      std::printf("usage: tb [+test=NAME|all|A,B] [+seed=N] [+watchdog=N] [+verbose] [+trace] [+keep_going=N] [+list]\n");
       return 2;
     }
   }
