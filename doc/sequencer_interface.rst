@@ -144,7 +144,8 @@ Offset Name             Type  Reset        Fields
 0x014  IRQ_ENABLE       RW    0            [9:0] one enable per ERRORS bit
 0x018  START_PC         RW    0            [9:0] first instruction of a run
 0x01C  ROUND_TIMEOUT    RW    1000         [15:0] cycles from trigger
-                                           acceptance to a round's deadline
+                                           acceptance to a round's deadline;
+                                           0 and 1 act as 2
 0x020  PC               RO    0            [9:0] address of the last
                                            executed instruction
 0x024  EXPERIMENTS      RO    0            [15:0] experiments started since
@@ -206,9 +207,11 @@ Offset Name             Type  Reset        Fields
 A write of PROG_ADDR or MAP_ADDR reads the word at the new address into
 PROG_RDATA or MAP_RDATA, where it can be read from the second cycle after the
 write, so a read in the next APB access sees it. A data write that increments
-the address does not update the read registers. Counters are 32
+the address does not update the read registers. MAP_RDATA reads zero while
+MAP_ADDR is ``NUM_FEEDLINES`` or more. Counters are 32
 bits and wrap. A counter event in the same cycle as a write to CNT_CLEAR is
-not counted.
+not counted. A counter, an ERRORS bit and ``irq`` follow their event within
+six cycles, so software and tests compare them once the block is idle.
 
 5.2 Refused accesses
 --------------------
@@ -223,7 +226,8 @@ read of PROG_RDATA_LO or _HI       the core runs
 write of MAP_WDATA2                an experiment is open (STATUS bit 2), or
                                    MAP_ADDR is ``NUM_FEEDLINES`` or more
 read of MAP_RDATA0 to 2            an experiment is open
-any access to an unmapped address  always
+any access to an unmapped or
+unaligned address                  always
 ================================== ===========================================
 
 An experiment is open from the cycle its START executes to the cycle its

@@ -133,7 +133,8 @@ A BRANCH on a bit names a qubit and a back-reference ``b``: the readout of
 the ``b + 1``-th most recent MEAS executed before the BRANCH, whose tag is
 ``r = (next tag - 1 - b) mod 256``. The condition is known when the qubit's
 latest-result entry is valid and its stored tag equals ``r mod 16``. The
-branch is taken if the value equals the polarity. A back-reference must name
+branch is taken if the value equals the polarity. A QID of 577 or more is
+never known. A back-reference must name
 a readout issued since reset, and the result must arrive before the sixteenth
 later MEAS of the same tag residue, or the branch waits for good.
 
@@ -250,8 +251,10 @@ order.
 
 1. Unexpected: no slot holds the beat's tag, the slot holding it has closed
    (the beat is accepted in or after its close cycle ``X``, section 4.3),
-   the map role is unused, or the role does not match the slot's kind (an
-   ancilla in a final slot, a data qubit in a syndrome slot). A slot holds
+   the map role is unused, the role does not match the slot's kind (an
+   ancilla in a final slot, a data qubit in a syndrome slot), or the index
+   is out of range for the role (144 or more for an ancilla, 289 or more for
+   a data qubit). A slot holds
    the tag of a MEAS executed in ``E`` from ``E + 2`` until it is taken by
    the former.
 2. Duplicate: the result's arrival bit is already set, by an earlier beat or
@@ -373,7 +376,8 @@ Each frame stream carries ten data words and one status word per segment.
 A beat with ``tlast`` is the status word. Data word ``w`` of a segment is
 XORed into bits ``32w`` to ``32w + 31`` of the running frame of its type,
 which is cleared at the first beat of each experiment. Words past the tenth
-before the status word are ignored and make the segment out of order. The
+before the status word are ignored and make the segment out of order, while
+a segment with fewer than ten data words is not flagged. The
 status word adds its flip bit to the type's flip parity and to the prefix
 parity of its segment count (up to segment 63), and counts the segment. A
 segment index other than the expected one (0 after the last segment of an

@@ -354,7 +354,7 @@ module cq_seq_regs #(
       map_word_reg      <= {MAP_W{1'b0}};
     end else begin
       map_we_reg <= wr_map_2;
-      map_re_reg <= wr_map_addr;
+      map_re_reg <= wr_map_addr & (s_apb_pwdata[SEQ_FEEDLINE_W-1:0] < FEEDLINES[SEQ_FEEDLINE_W-1:0]);
       if (wr_map_addr) begin
         map_addr_reg      <= s_apb_pwdata[SEQ_FEEDLINE_W-1:0];
         map_port_addr_reg <= s_apb_pwdata[SEQ_FEEDLINE_W-1:0];
@@ -379,7 +379,8 @@ module cq_seq_regs #(
 
   wire [MAP_W-1:0] map_word;
 
-  assign map_word = map_rvalid ? map_rdata : map_word_reg;
+  // An address past the last feedline reads zero.
+  assign map_word = map_addr_bad ? {MAP_W{1'b0}} : map_rvalid ? map_rdata : map_word_reg;
 
   // ==========================================================================
   // Error flags
