@@ -136,8 +136,9 @@ Offset Name             Type  Reset        Fields
                                            [0] running
 0x00C  STATUS           RO    0            [0] running, [1] busy, [2]
                                            experiment open, [3] halted by a
-                                           program error, [14:8] queue
-                                           occupancy, [22:16] FIFO X
+                                           program error, [14:8] commands
+                                           held by the queue (from the second
+                                           cycle after their instruction), [22:16] FIFO X
                                            occupancy, [30:24] FIFO Z
                                            occupancy
 0x010  ERRORS           W1C   0            sticky error bits (section 5.4)
@@ -204,9 +205,10 @@ Offset Name             Type  Reset        Fields
 0x168  SNAP_X_EXP       RO    0            as SNAP_Z_EXP
 ====== ================ ===== ============ ======================================
 
-A write of PROG_ADDR or MAP_ADDR reads the word at the new address into
-PROG_RDATA or MAP_RDATA, where it can be read from the second cycle after the
-write, so a read in the next APB access sees it. A data write that increments
+A write of PROG_ADDR while the core is halted, or of MAP_ADDR while no
+experiment is open, reads the word at the new address into PROG_RDATA or
+MAP_RDATA, where it can be read from the second cycle after the write, so a
+read in the next APB access sees it. A data write that increments
 the address does not update the read registers. MAP_RDATA reads zero while
 MAP_ADDR is ``NUM_FEEDLINES`` or more. Counters are 32
 bits and wrap. A counter event in the same cycle as a write to CNT_CLEAR is

@@ -306,7 +306,7 @@ module cq_seq_regs #(
       prog_word_reg      <= {INSN_W{1'b0}};
     end else begin
       prog_we_reg <= wr_prog_hi;
-      prog_re_reg <= wr_prog_addr;
+      prog_re_reg <= wr_prog_addr & ~core_running;
       if (wr_prog_addr) begin
         prog_addr_reg      <= s_apb_pwdata[SEQ_PC_W-1:0];
         prog_port_addr_reg <= s_apb_pwdata[SEQ_PC_W-1:0];
@@ -339,7 +339,6 @@ module cq_seq_regs #(
   reg [        DATA_W-1:0] map_wdata1_reg;
   reg [     MAP_TOP_W-1:0] map_wdata2_reg;
   reg                      map_we_reg;
-  reg                      map_re_reg;
   reg [         MAP_W-1:0] map_word_reg;
 
   always @(posedge clk) begin
@@ -350,11 +349,9 @@ module cq_seq_regs #(
       map_wdata1_reg    <= {DATA_W{1'b0}};
       map_wdata2_reg    <= {MAP_TOP_W{1'b0}};
       map_we_reg        <= 1'b0;
-      map_re_reg        <= 1'b0;
       map_word_reg      <= {MAP_W{1'b0}};
     end else begin
       map_we_reg <= wr_map_2;
-      map_re_reg <= wr_map_addr & (s_apb_pwdata[SEQ_FEEDLINE_W-1:0] < FEEDLINES[SEQ_FEEDLINE_W-1:0]);
       if (wr_map_addr) begin
         map_addr_reg      <= s_apb_pwdata[SEQ_FEEDLINE_W-1:0];
         map_port_addr_reg <= s_apb_pwdata[SEQ_FEEDLINE_W-1:0];
@@ -377,7 +374,14 @@ module cq_seq_regs #(
     end
   end
 
+  // The collector answers a map read two cycles later, so the read goes
+  // out in the access cycle to be seen by the next access. It is only made
+  // while no experiment is open, when the collector's read port is free.
+  wire             map_read_now;
   wire [MAP_W-1:0] map_word;
+
+  assign map_read_now = wr_map_addr & ~exp_open &
+                        ({1'b0, s_apb_pwdata[SEQ_FEEDLINE_W-1:0]} < FEEDLINES);
 
   // An address past the last feedline reads zero.
   assign map_word = map_addr_bad ? {MAP_W{1'b0}} : map_rvalid ? map_rdata : map_word_reg;
@@ -580,8 +584,8 @@ module cq_seq_regs #(
   assign prog_wdata    = {prog_hi_reg, prog_lo_reg};
 
   assign map_we        = map_we_reg;
-  assign map_re        = map_re_reg;
-  assign map_addr      = map_port_addr_reg;
+  assign map_re        = map_read_now;
+  assign map_addr      = map_read_now ? s_apb_pwdata[SEQ_FEEDLINE_W-1:0] : map_port_addr_reg;
   assign map_wdata     = {map_wdata2_reg, map_wdata1_reg, map_wdata0_reg};
 
   assign snap_type     = snap_x_hit;
