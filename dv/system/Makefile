@@ -1,0 +1,133 @@
+# ============================================================================
+# Makefile : system testbench of the sequencer and both decoders
+# ============================================================================
+SYS_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+ROOT    := $(abspath $(SYS_DIR)/../..)
+BUILD   ?= $(ROOT)/build/system
+SHELL   := /bin/bash
+
+# ----------------------------------------------------------------------------
+# Tools and options
+# ----------------------------------------------------------------------------
+VERILATOR ?= verilator
+JOBS      ?= 3
+MAKEFLAGS += --jobs=$(JOBS) --no-print-directory
+
+# The harness compiles at -O2 for any host, so -march=native is never given.
+CXX_OPT   := -O2
+VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
+             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)"
+RUN_FLAGS := +verilator+rand+reset+2
+
+SEED_ARG   = $(if $(SEED),+seed=$(SEED))
+EXTRA     ?=
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+DEC_LIST    := $(ROOT)/rtl/cq_decoder.f
+SEQ_LIST    := $(ROOT)/rtl/cq_sequencer.f
+list_files   = $(addprefix $(ROOT)/,$(filter rtl/%.v,$(shell cat $(1) 2>/dev/null)))
+
+# Both lists name the RAM wrappers, so the system list keeps each file once
+SYS_LIST    := $(BUILD)/cq_system.f
+
+DEC_CHECKERS = $(sort $(wildcard $(ROOT)/dv/checkers/*.sv))
+SEQ_CHECKERS = $(sort $(wildcard $(ROOT)/dv/seq/checkers/*.sv))
+
+WRAPPERS    := $(SYS_DIR)/cq_system_pair.sv $(SYS_DIR)/cq_system_top.sv
+TB_SRCS     := $(SYS_DIR)/system_bench.cpp $(SYS_DIR)/system_tests.cpp
+TB_HDRS     := $(SYS_DIR)/system_bench.h $(ROOT)/dv/seq/tb/seq_asm.h $(ROOT)/include/cq_regs.h
+MODEL_SRCS  := $(ROOT)/dv/seq/model/cq_seq_model.cpp $(ROOT)/dv/model/cq_geometry.cpp \
+               $(ROOT)/dv/model/cq_window.cpp $(ROOT)/dv/model/cq_stream.cpp
+MODEL_HDRS  := $(ROOT)/dv/seq/model/cq_seq_model.h $(ROOT)/dv/model/cq_model.h
+
+CXX_INCLUDES := -I$(SYS_DIR) -I$(ROOT)/dv/seq/model -I$(ROOT)/dv/seq/tb -I$(ROOT)/dv/model -I$(ROOT)/include
+
+SYS_BIN  := $(BUILD)/top/Vcq_system_top
+PAIR_BIN := $(BUILD)/pair/Vcq_system_pair
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+$(SYS_LIST): $(DEC_LIST) $(SEQ_LIST)
+	@mkdir -p $(BUILD)
+	@test -f $(SEQ_LIST) || (echo "missing $(SEQ_LIST)"; exit 1)
+	cat $(DEC_LIST) $(SEQ_LIST) | awk 'NF && !seen[$$0]++' > $@
+
+# Sequencer RTL with the model in lockstep
+$(SYS_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh \
+            $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(BUILD)/top
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --top-module cq_system_top --Mdir $(BUILD)/top \
+	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SYSTEM_SEQ_RTL" \
+	  -f $(SYS_LIST) $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
+	  > $(BUILD)/top.build.log 2>&1 || (tail -40 $(BUILD)/top.build.log; exit 1)
+
+# The sequencer model in place of its RTL, driving both decoders
+$(PAIR_BIN): $(call list_files,$(DEC_LIST)) $(SYS_DIR)/cq_system_pair.sv $(DEC_CHECKERS) $(TB_SRCS) $(TB_HDRS) \
+             $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(BUILD)/pair
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --top-module cq_system_pair --Mdir $(BUILD)/pair \
+	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES)" \
+	  -f $(DEC_LIST) $(SYS_DIR)/cq_system_pair.sv $(DEC_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
+	  > $(BUILD)/pair.build.log 2>&1 || (tail -40 $(BUILD)/pair.build.log; exit 1)
+
+.PHONY: build build-pair
+build: $(SYS_BIN)
+build-pair: $(PAIR_BIN)
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# A run is named BUILD_TEST, with .sN for seed N. Each writes its log and
+# never stops make, so every run ends and the summary decides.
+CASES        := short_z short_x frame_delay result_hold abort active_reset feed_forward
+STREAM_RUNS  := top_stream_z top_stream_x
+BURST_RUNS   := top_burst_z top_burst_x
+CASE_RUNS    := $(addprefix top_,$(CASES))
+PAIR_RUNS    := $(addprefix pair_,$(CASES) stream_z stream_x burst_z burst_x)
+
+run_base = $(firstword $(subst ., ,$(1)))
+run_seed = $(patsubst s%,%,$(word 2,$(subst ., ,$(1))))
+run_kind = $(word 1,$(subst _, ,$(1)))
+run_test = $(patsubst $(call run_kind,$(1))_%,%,$(call run_base,$(1)))
+run_bin  = $(if $(filter top,$(call run_kind,$(1))),$(SYS_BIN),$(PAIR_BIN))
+run_args = $(if $(call run_seed,$(1)),+seed=$(call run_seed,$(1)),$(SEED_ARG))
+
+define run_rule
+$(BUILD)/logs/$(1).log: $(call run_bin,$(1)) FORCE
+	@mkdir -p $(BUILD)/logs
+	@echo "run $(1)"
+	@cd $(BUILD)/logs && timeout 3600 $(call run_bin,$(1)) $(RUN_FLAGS) +test=$(call run_test,$(1)) \
+	  $(call run_args,$(1)) $(EXTRA) > $$@ 2>&1; echo "exit $$$$?" >> $$@
+	@grep -E '^(PASS|FAIL) |figure' $$@ | sed 's/^/  $(1): /' || true
+
+.PHONY: run-$(1)
+run-$(1): $(BUILD)/logs/$(1).log
+	@$(ROOT)/dv/summary.sh $$<
+endef
+
+$(foreach r,$(STREAM_RUNS) $(BURST_RUNS) $(CASE_RUNS) $(PAIR_RUNS),$(eval $(call run_rule,$(r))))
+
+FORCE:
+
+# ----------------------------------------------------------------------------
+# Entry points
+# ----------------------------------------------------------------------------
+.PHONY: test perf-seq-stream perf-seq-burst test-pair clean
+
+test: $(foreach r,$(CASE_RUNS),$(BUILD)/logs/$(r).log)
+	@$(ROOT)/dv/summary.sh $^
+
+perf-seq-stream: $(foreach r,$(STREAM_RUNS),$(BUILD)/logs/$(r).log)
+	@$(ROOT)/dv/summary.sh $^
+
+perf-seq-burst: $(foreach r,$(BURST_RUNS),$(BUILD)/logs/$(r).log)
+	@$(ROOT)/dv/summary.sh $^
+
+test-pair: $(foreach r,$(PAIR_RUNS),$(BUILD)/logs/$(r).log)
+	@$(ROOT)/dv/summary.sh $^
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,614 @@
+// ============================================================================
+// system_tests.cpp : system cases and stream and burst targets
+// ============================================================================
+#include <chrono>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+
+#include "cq_regs.h"
+#include "seq_asm.h"
+#include "system_bench.h"
+
+namespace {
+
+// ============================================================================
+// Targets and stimulus constants
+// ============================================================================
+constexpr int kStreamRounds      = 680;
+constexpr double kStreamRate     = 0.01;
+constexpr int kBurstTotalRounds  = 24 * kD;
+constexpr int kBurstRounds       = 100;
+constexpr int kBurstFirst        = 8 * kD + kD / 2;
+constexpr double kBurstRate      = 0.05;
+constexpr double kBackgroundRate = 0.01;
+constexpr uint32_t kLead         = 20;
+constexpr uint32_t kMeasOffset   = 4;
+constexpr uint32_t kResetPeriod    = 1200;
+constexpr uint32_t kResetMeasOffset = 300;
+constexpr uint32_t kPathFall     = 0x2f0;
+constexpr uint32_t kPathTaken    = 0x2f1;
+constexpr uint32_t kDecoderOverflow = 0x3;  // decoder ERRORS overflow and bank
+
+struct SeqCounters {
+  uint32_t commands = 0, late = 0, feedback = 0, cond_false = 0, slip = 0, unexpected = 0, duplicate = 0;
+  uint32_t incomplete = 0, rounds = 0, results = 0, order = 0, invalid = 0, peak_fifo = 0, errors = 0;
+  uint32_t stall[2] = {}, dec_errors[2] = {};
+  int peak(int type) const { return type == kTypeX ? peak_fifo & 0x7f : (peak_fifo >> 8) & 0x7f; }
+};
+
+SeqCounters read_counters(Bench& bench) {
+  SeqCounters c;
+  bench.read(APB_SEQ, cqseq::REG_CNT_COMMANDS, &c.commands);
+  bench.read(APB_SEQ, cqseq::REG_CNT_LATE, &c.late);
+  bench.read(APB_SEQ, cqseq::REG_CNT_FEEDBACK, &c.feedback);
+  bench.read(APB_SEQ, cqseq::REG_CNT_COND_FALSE, &c.cond_false);
+  bench.read(APB_SEQ, cqseq::REG_CNT_SLIP, &c.slip);
+  bench.read(APB_SEQ, cqseq::REG_CNT_UNEXPECTED, &c.unexpected);
+  bench.read(APB_SEQ, cqseq::REG_CNT_DUPLICATE, &c.duplicate);
+  bench.read(APB_SEQ, cqseq::REG_CNT_INCOMPLETE, &c.incomplete);
+  bench.read(APB_SEQ, cqseq::REG_CNT_ROUNDS, &c.rounds);
+  bench.read(APB_SEQ, cqseq::REG_CNT_RESULTS, &c.results);
+  bench.read(APB_SEQ, cqseq::REG_CNT_ORDER, &c.order);
+  bench.read(APB_SEQ, cqseq::REG_CNT_INVALID, &c.invalid);
+  bench.read(APB_SEQ, cqseq::REG_PEAK_FIFO, &c.peak_fifo);
+  bench.read(APB_SEQ, cqseq::REG_ERRORS, &c.errors);
+  bench.read(APB_DEC_Z, CQ_REG_CNT_STALL, &c.stall[kTypeZ]);
+  bench.read(APB_DEC_X, CQ_REG_CNT_STALL, &c.stall[kTypeX]);
+  bench.read(APB_DEC_Z, CQ_REG_ERRORS, &c.dec_errors[kTypeZ]);
+  bench.read(APB_DEC_X, CQ_REG_ERRORS, &c.dec_errors[kTypeX]);
+  bench.settle();
+  return c;
+}
+
+// ============================================================================
+// Programs
+// ============================================================================
+void add_experiment(seqasm::Program& program, int basis, int mode, int rounds, uint32_t period) {
+  program.add(seqasm::start(kLead, basis, mode));
+  if (rounds > 0) {
+    program.add(seqasm::loop(rounds));
+    program.add(seqasm::meas(kMeasOffset, false));
+    program.add(seqasm::wait(period));
+    program.add(seqasm::endloop());
+  }
+  program.add(seqasm::meas(kMeasOffset, true));
+  program.add(seqasm::wait(period));
+  program.add(seqasm::end());
+}
+
+uint64_t seed_of(const Options& options, uint64_t fallback) { return options.seed_given ? options.seed : fallback; }
+double rate(double given, double fallback) { return given >= 0.0 ? given : fallback; }
+
+// ============================================================================
+// Common run and verdict
+// ============================================================================
+struct Run {
+  Bench& bench;
+  std::chrono::steady_clock::time_point begin = std::chrono::steady_clock::now();
+  explicit Run(Bench& b) : bench(b) {}
+
+  void setup(const seqasm::Program& program) {
+    bench.reset(8);
+    bench.load_map();
+    bench.load_program(program.words(), program.base());
+  }
+
+  bool wait_results(size_t count, uint64_t limit) {
+    return bench.run_until([&] { return bench.results().size() >= count && bench.streams_idle(); }, limit);
+  }
+
+  double seconds() const {
+    return std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+  }
+};
+
+// Checks shared by every test; true when the test passes
+bool verdict(Bench& bench, const SeqCounters& c, int expected_results, bool want_no_failure_logical,
+             std::string& summary, uint32_t decoder_errors_allowed = 0) {
+  bench.final_checks(expected_results);
+  if (c.late != bench.late_seen())
+    bench.fail("CNT_LATE %u, but %llu commands were accepted off their cycle", c.late,
+               (unsigned long long)bench.late_seen());
+  if (c.commands != bench.commands_seen())
+    bench.fail("CNT_COMMANDS %u, but %llu commands were accepted", c.commands, (unsigned long long)bench.commands_seen());
+  if (c.results != bench.results().size())
+    bench.fail("CNT_RESULTS %u, but %zu results were accepted", c.results, bench.results().size());
+  if (c.unexpected || c.duplicate || c.incomplete || c.order)
+    bench.fail("counters: unexpected %u, duplicate %u, incomplete %u, order %u", c.unexpected, c.duplicate,
+               c.incomplete, c.order);
+  for (int t = 0; t < 2; ++t)
+    if (c.dec_errors[t] & ~decoder_errors_allowed) bench.fail("ERRORS of the %s decoder 0x%x", t ? "X-check" : "Z-check", c.dec_errors[t]);
+  if (want_no_failure_logical && bench.logical_failures())
+    bench.fail("%d logical failures in %d valid experiments", bench.logical_failures(), bench.valid_experiments());
+  char text[256];
+  std::snprintf(text, sizeof(text),
+                "%zu results, %d valid, %d logical failures, %llu commands, %u late, %u slip cycles, %d mismatches%s",
+                bench.results().size(), bench.valid_experiments(), bench.logical_failures(),
+                (unsigned long long)bench.commands_seen(), c.late, c.slip, bench.failures(),
+                bench.model_on() ? ", sequencer model in lockstep" : ", sequencer model not in lockstep");
+  summary = text;
+  return bench.failures() == 0;
+}
+
+void print_counters(const char* name, const SeqCounters& c) {
+  std::printf("  %s: CNT_COMMANDS %u, CNT_LATE %u, CNT_FEEDBACK %u, CNT_COND_FALSE %u, CNT_SLIP %u, CNT_ROUNDS %u, "
+              "CNT_RESULTS %u, CNT_INVALID %u, PEAK_FIFO X %d Z %d, ERRORS 0x%x, decoder CNT_STALL Z %u X %u\n",
+              name, c.commands, c.late, c.feedback, c.cond_false, c.slip, c.rounds, c.results, c.invalid, c.peak(kTypeX),
+              c.peak(kTypeZ), c.errors, c.stall[kTypeZ], c.stall[kTypeX]);
+}
+
+// ============================================================================
+// Stream target
+// ============================================================================
+bool test_stream(const Options& options, int basis, std::string& summary) {
+  uint64_t seed = seed_of(options, 11 + basis);
+  Bench bench(options, seed);
+  Run run(bench);
+  int rounds = options.rounds > 0 ? options.rounds : kStreamRounds;
+  double p = rate(options.p, kStreamRate), q = rate(options.q, kStreamRate);
+  bench.plan.push_back(plan_noisy(basis, 0, rounds, p, q, seed));
+
+  seqasm::Program program;
+  add_experiment(program, basis, 0, rounds, kPeriod);
+  program.add(seqasm::halt());
+  run.setup(program);
+  bench.start_run(0);
+  run.wait_results(1, static_cast<uint64_t>(rounds + 1) * kPeriod * 4 + 200000);
+  SeqCounters c = read_counters(bench);
+  print_counters("perf-seq-stream", c);
+  if (c.late) bench.fail("CNT_LATE %u, target 0", c.late);
+  if (c.slip) bench.fail("CNT_SLIP %u, target 0", c.slip);
+  bool pass = verdict(bench, c, 1, true, summary);
+
+  const char* name = basis ? "X" : "Z";
+  size_t sent = bench.log(kTypeZ).rounds[0].size();
+  std::printf("  figure perf-seq-stream basis %s: %d syndrome rounds and the final round at one round per %d cycles, "
+              "p = q = %.3f: %zu rounds into each decoder bit-exact with %s, CNT_LATE %u, CNT_SLIP %u, "
+              "s_meas_tready low %llu cycles, logical failures %d of %d valid experiments, %llu cycles in %.1f s: %s\n",
+              name, rounds, kPeriod, p, sent, bench.model_on() ? "the sequencer model and the noise" : "the noise",
+              c.late, c.slip, (unsigned long long)bench.meas_ready_low(), bench.logical_failures(),
+              bench.valid_experiments(), (unsigned long long)bench.now(), run.seconds(), pass ? "PASS" : "FAIL");
+  return pass;
+}
+
+// ============================================================================
+// Burst target
+// ============================================================================
+bool test_burst(const Options& options, int basis, std::string& summary) {
+  uint64_t seed = seed_of(options, 61 + basis);
+  Bench bench(options, seed);
+  Run run(bench);
+  double background = rate(options.p, kBackgroundRate);
+  int total = kBurstTotalRounds, last = kBurstFirst + kBurstRounds - 1;
+
+  // Both error types get the burst, each from its own generator
+  cq::NoisyExperiment noise[2];
+  for (int t = 0; t < 2; ++t) {
+    cq::Rng rng(seed * 1000 + 7 + t);
+    std::vector<std::vector<uint8_t>> data(total, std::vector<uint8_t>(kData, 0));
+    std::vector<std::vector<uint8_t>> meas(total, std::vector<uint8_t>(kStabs, 0));
+    for (int r = 0; r < total; ++r) {
+      double level = r >= kBurstFirst && r <= last ? kBurstRate : background;
+      for (auto& bit : data[r]) bit = rng.chance(level);
+      if (r + 1 < total)
+        for (auto& bit : meas[r]) bit = rng.chance(level);
+    }
+    noise[t] = cq::make_experiment_from_errors(bench.geometry(t), data, meas);
+  }
+  bench.plan.push_back(plan_experiment(basis, 0, noise[kTypeZ], noise[kTypeX], seed));
+
+  seqasm::Program program;
+  add_experiment(program, basis, 0, total - 1, kPeriod);
+  program.add(seqasm::halt());
+  run.setup(program);
+  bench.start_run(0);
+  run.wait_results(1, static_cast<uint64_t>(total) * kPeriod * 6 + 200000);
+  SeqCounters c = read_counters(bench);
+  print_counters("perf-seq-burst", c);
+  if (c.slip) bench.fail("CNT_SLIP %u, target 0", c.slip);
+  if (c.late) bench.fail("CNT_LATE %u", c.late);
+  // Windows of the burst overflow the decoders' defect limit and are invalid
+  bool pass = verdict(bench, c, 1, false, summary, kDecoderOverflow);
+
+  const char* name = basis ? "X" : "Z";
+  bool stalled = bench.log(kTypeZ).stall_cycles + bench.log(kTypeX).stall_cycles > 0;
+  std::printf("  figure perf-seq-burst basis %s: %d rounds, rounds %d to %d at p = q = %.3f, the rest at %.3f: "
+              "peak FIFO occupancy X %d Z %d (PEAK_FIFO), decoder stall cycles Z %u X %u (CNT_STALL), "
+              "CNT_SLIP %u, CNT_LATE %u, %zu and %zu rounds delivered, %llu cycles in %.1f s: %s\n",
+              name, total, kBurstFirst, last, kBurstRate, background, c.peak(kTypeX), c.peak(kTypeZ),
+              c.stall[kTypeZ], c.stall[kTypeX], c.slip, c.late, bench.log(kTypeZ).rounds[0].size(),
+              bench.log(kTypeX).rounds[0].size(), (unsigned long long)bench.now(), run.seconds(),
+              pass ? "PASS" : "FAIL");
+  int invalid[2] = {0, 0};
+  for (int t = 0; t < 2; ++t)
+    for (const auto& experiment : bench.log(t).segments)
+      for (const Segment& segment : experiment) invalid[t] += !((segment.words.back() >> 17) & 1u);
+  std::printf("  perf-seq-burst basis %s: invalid segments Z-check %d of %zu, X-check %d of %zu, result valid %d\n", name,
+              invalid[kTypeZ], bench.log(kTypeZ).segments[0].size(), invalid[kTypeX],
+              bench.log(kTypeX).segments[0].size(), bench.valid_experiments());
+  std::printf("  figure perf-seq-burst basis %s: s_syn_tready %s\n", name,
+              stalled ? "held low by the decoders" : "never held low, so the FIFOs were not exercised");
+  if (!stalled) {
+    bench.fail("the decoders never held s_syn_tready low");
+    pass = false;
+  }
+  return pass;
+}
+
+// ============================================================================
+// Short experiments back to back
+// ============================================================================
+// Totals of 1 to 17 rounds end in every position of a segment, and several
+// experiments share one segment's worth of rounds.
+bool test_short(const Options& options, int basis, std::string& summary) {
+  uint64_t seed = seed_of(options, 21 + basis);
+  Bench bench(options, seed);
+  Run run(bench);
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  seqasm::Program program;
+  int count = kD;
+  for (int e = 0; e < count; ++e) {
+    int mode = e % 2;
+    bench.plan.push_back(plan_noisy(basis, mode, e, p, q, seed * 100 + e));
+    add_experiment(program, basis, mode, e, kPeriod);
+  }
+  program.add(seqasm::halt());
+  run.setup(program);
+  bench.start_run(0);
+  run.wait_results(count, 2000000);
+  SeqCounters c = read_counters(bench);
+  print_counters("short", c);
+  return verdict(bench, c, count, true, summary);
+}
+
+// ============================================================================
+// One decoder's frame path held for several experiments
+// ============================================================================
+bool test_frame_delay(const Options& options, std::string& summary) {
+  uint64_t seed = seed_of(options, 31);
+  Bench bench(options, seed);
+  Run run(bench);
+  seqasm::Program program;
+  int count = 9, rounds = 5;
+  for (int e = 0; e < count; ++e) {
+    bench.plan.push_back(plan_noisy(e % 2, 0, rounds, 0.01, 0.01, seed * 100 + e));
+    add_experiment(program, e % 2, 0, rounds, kPeriod);
+  }
+  program.add(seqasm::halt());
+  run.setup(program);
+
+  // Z-check frames held until four experiments have closed on that decoder,
+  // the most the core starts before a join
+  uint64_t release = 0;
+  int closed_at_release = 0;
+  bench.hold[kTypeZ] = true;
+  bench.on_cycle = [&](const Wires&, uint64_t now) {
+    int closed = static_cast<int>(bench.log(kTypeZ).rounds.size()) - 1;
+    if (bench.hold[kTypeZ] && release == 0 && closed >= 4) release = now + 3000;
+    if (bench.hold[kTypeZ] && release && now >= release) {
+      bench.hold[kTypeZ] = false;
+      closed_at_release = closed;
+    }
+  };
+  bench.start_run(0);
+  run.wait_results(count, 2000000);
+  SeqCounters c = read_counters(bench);
+  print_counters("frame_delay", c);
+  bool pass = verdict(bench, c, count, true, summary);
+  std::printf("  frame_delay: Z-check frame path held to cycle %llu, %d experiments closed on that decoder by then\n",
+              (unsigned long long)release, closed_at_release);
+  if (closed_at_release < 4) bench.fail("the hold spanned %d experiments", closed_at_release);
+  return pass && bench.failures() == 0;
+}
+
+// ============================================================================
+// Results held across more than four experiments
+// ============================================================================
+bool test_result_hold(const Options& options, std::string& summary) {
+  uint64_t seed = seed_of(options, 41);
+  Bench bench(options, seed);
+  Run run(bench);
+  seqasm::Program program;
+  int count = 12, rounds = 2;
+  for (int e = 0; e < count; ++e) {
+    bench.plan.push_back(plan_noisy(e % 2, e % 3 == 0, rounds, 0.01, 0.01, seed * 100 + e));
+    add_experiment(program, e % 2, e % 3 == 0, rounds, kPeriod);
+  }
+  program.add(seqasm::halt());
+  run.setup(program);
+
+  // Released once the core has stopped at a START for a while
+  uint64_t release = 0;
+  int closed_at_release = 0;
+  bench.result_ready = false;
+  bench.on_cycle = [&](const Wires&, uint64_t now) {
+    int closed = static_cast<int>(bench.log(kTypeZ).rounds.size()) - 1;
+    if (!bench.result_ready && release == 0 && closed >= 6) release = now + 20000;
+    if (!bench.result_ready && release && now >= release) {
+      bench.result_ready = true;
+      closed_at_release = closed;
+    }
+  };
+  bench.start_run(0);
+  run.wait_results(count, 3000000);
+  SeqCounters c = read_counters(bench);
+  print_counters("result_hold", c);
+  bool pass = verdict(bench, c, count, true, summary);
+  std::printf("  result_hold: m_result_tready low to cycle %llu, across %d experiments closed on the decoders\n",
+              (unsigned long long)release, closed_at_release);
+  if (closed_at_release <= 4) bench.fail("the hold spanned %d experiments", closed_at_release);
+  return pass && bench.failures() == 0;
+}
+
+// ============================================================================
+// Abort in mid-experiment
+// ============================================================================
+bool test_abort(const Options& options, std::string& summary) {
+  uint64_t seed = seed_of(options, 51);
+  Bench bench(options, seed);
+  Run run(bench);
+  seqasm::Program program;
+  bench.plan.push_back(plan_noisy(1, 0, 60, 0.01, 0.01, seed * 100));
+  bench.plan.push_back(plan_noisy(0, 1, 20, 0.01, 0.01, seed * 100 + 1));
+  add_experiment(program, 1, 0, 60, kPeriod);
+  program.add(seqasm::halt());
+  uint32_t second = program.here();
+  add_experiment(program, 0, 1, 20, kPeriod);
+  program.add(seqasm::halt());
+  run.setup(program);
+  bench.start_run(0);
+
+  // Abort after 25 answered syndrome rounds
+  bench.run_until([&] { return bench.plan[0].answered >= 25; }, 200000);
+  for (int c = 0; c < 100; ++c) bench.step();
+  uint64_t abort_cycle = bench.now();
+  bench.write(APB_SEQ, cqseq::REG_CTRL, 2);
+  bench.settle();
+  run.wait_results(1, 200000);
+  uint32_t status = 1;
+  bench.run_until([&] {
+    status = bench.read_now(APB_SEQ, cqseq::REG_STATUS);
+    return (status & 3u) == 0 && bench.streams_idle();
+  }, 100000);
+  bench.fabric.abandon();
+  int sent_z = static_cast<int>(bench.log(kTypeZ).rounds[0].size());
+  int sent_x = static_cast<int>(bench.log(kTypeX).rounds[0].size());
+
+  bench.start_run(second);
+  run.wait_results(2, 200000);
+  SeqCounters c = read_counters(bench);
+  print_counters("abort", c);
+  bool pass = verdict(bench, c, 2, true, summary);
+  bool aborted = !bench.results().empty() && ((bench.results()[0].word >> 19) & 1u);
+  std::printf("  abort: CTRL abort at cycle %llu after %d answered rounds, %d and %d rounds with the closing one into "
+              "the Z-check and X-check decoders, result 0 aborted %d\n",
+              (unsigned long long)abort_cycle, bench.plan[0].answered, sent_z, sent_x, aborted);
+  if (!aborted) bench.fail("result 0 lacks the aborted flag");
+  return pass && bench.failures() == 0;
+}
+
+// ============================================================================
+// Active reset by CPLAY on every ancilla
+// ============================================================================
+// Before each MEAS, every ancilla whose result in the previous round was 1 is
+// reset. The latest-result table keeps one result per qubit, so a condition
+// is known only between the arrival of its round and the arrival of the
+// next. With the fabric's 200 to 800 cycles that window exists only for
+// rounds longer than about 1,140 cycles, so this test uses 1,200.
+bool test_active_reset(const Options& options, std::string& summary) {
+  uint64_t seed = seed_of(options, 71);
+  Bench bench(options, seed);
+  Run run(bench);
+  int rounds = options.rounds > 0 ? options.rounds : 8;
+  bench.plan.push_back(plan_noisy(0, 0, rounds, 0.01, 0.01, seed * 100));
+
+  auto add_resets = [](seqasm::Program& program) {
+    for (int i = 0; i < kAncillas; ++i) {
+      uint32_t qid = i < kStabs ? kQidX + i : kQidZ + (i - kStabs);
+      program.add(seqasm::cplay(8 + i, i, 0x33, 0x44, qid, 0, true));
+    }
+  };
+  seqasm::Program program;
+  program.add(seqasm::start(kLead, 0, 0));
+  program.add(seqasm::meas(kResetMeasOffset, false));
+  program.add(seqasm::wait(kResetPeriod));
+  program.add(seqasm::loop(rounds - 1));
+  add_resets(program);
+  program.add(seqasm::meas(kResetMeasOffset, false));
+  program.add(seqasm::wait(kResetPeriod));
+  program.add(seqasm::endloop());
+  add_resets(program);
+  program.add(seqasm::meas(kResetMeasOffset, true));
+  program.add(seqasm::wait(kResetPeriod));
+  program.add(seqasm::end());
+  program.add(seqasm::halt());
+  run.setup(program);
+
+  std::vector<int> plays;
+  bench.on_cycle = [&](const Wires& w, uint64_t) {
+    if (w.cmd_valid && w.cmd_ready && (w.cmd_data >> 62) == 0) plays.push_back(static_cast<int>((w.cmd_data >> 52) & 0x3ff));
+  };
+  bench.start_run(0);
+  run.wait_results(1, 2000000);
+  SeqCounters c = read_counters(bench);
+  print_counters("active_reset", c);
+
+  std::vector<int> expected;
+  for (int k = 0; k < rounds; ++k)
+    for (int i = 0; i < kAncillas; ++i)
+      if (bench.plan[0].ancilla[k][i]) expected.push_back(i);
+  uint32_t cplays = static_cast<uint32_t>(rounds * kAncillas);
+  if (plays != expected) {
+    size_t n = 0;
+    while (n < plays.size() && n < expected.size() && plays[n] == expected[n]) ++n;
+    bench.fail("reset plays: %zu issued, %zu expected, first difference at play %zu", plays.size(), expected.size(), n);
+  }
+  if (c.feedback) bench.fail("CNT_FEEDBACK %u, every condition should be known", c.feedback);
+  if (c.cond_false + plays.size() != cplays)
+    bench.fail("CNT_COND_FALSE %u and %zu plays, for %u CPLAYs", c.cond_false, plays.size(), cplays);
+  bool pass = verdict(bench, c, 1, true, summary);
+  std::printf("  active_reset: %u CPLAYs after %d rounds of %u cycles, %zu issued, %u dropped as condition false, "
+              "CNT_FEEDBACK %u, CNT_LATE %u\n",
+              cplays, rounds, kResetPeriod, plays.size(), c.cond_false, c.feedback, c.late);
+  return pass && bench.failures() == 0;
+}
+
+// ============================================================================
+// Feed-forward on the decoded logical
+// ============================================================================
+bool test_feed_forward(const Options& options, std::string& summary) {
+  uint64_t seed = seed_of(options, 81);
+  Bench bench(options, seed);
+  Run run(bench);
+  struct Case {
+    int basis, segments;
+    bool polarity;
+  };
+  const Case cases[] = {{0, 1, false}, {1, 2, true}, {0, 2, false}};
+  const int after = 10;
+
+  seqasm::Program program;
+  int index = 0;
+  for (const Case& cs : cases) {
+    int before = (cs.segments % 2 ? cs.segments + 1 : cs.segments + 2) * kD;
+    bench.plan.push_back(plan_noisy(cs.basis, 0, before + after, 0.01, 0.01, seed * 100 + index));
+    std::string taken = "taken" + std::to_string(index), next = "next" + std::to_string(index);
+    program.add(seqasm::start(kLead, cs.basis, 0));
+    program.add(seqasm::loop(before));
+    program.add(seqasm::meas(kMeasOffset, false));
+    program.add(seqasm::wait(kPeriod));
+    program.add(seqasm::endloop());
+    program.add_to(seqasm::branch_logical(0, cs.basis, cs.segments, cs.polarity), taken);
+    for (int path = 0; path < 2; ++path) {
+      if (path == 1) program.label(taken);
+      program.add(seqasm::retime(4));
+      program.add(seqasm::play(0, path ? kPathTaken : kPathFall, 0x21, 0x10 + index));
+      program.add(seqasm::loop(after));
+      program.add(seqasm::meas(kMeasOffset, false));
+      program.add(seqasm::wait(kPeriod));
+      program.add(seqasm::endloop());
+      program.add(seqasm::meas(kMeasOffset, true));
+      program.add(seqasm::wait(kPeriod));
+      program.add(seqasm::end());
+      if (path == 0) program.add_to(seqasm::branch(0), next);
+    }
+    program.label(next);
+    ++index;
+  }
+  program.add(seqasm::halt());
+  run.setup(program);
+
+  // The status beat of segment n - 1 of the basis-type decoder, then the path's play
+  struct Seen {
+    uint64_t status = 0, play = 0;
+    int path = -1;
+  };
+  std::vector<Seen> seen(index);
+  bool play_valid_before = false;
+  bench.on_cycle = [&](const Wires& w, uint64_t now) {
+    for (int e = 0; e < index; ++e) {
+      const DecoderLog& log = bench.log(cases[e].basis);
+      if (!seen[e].status && static_cast<int>(log.segments.size()) > e &&
+          static_cast<int>(log.segments[e].size()) >= cases[e].segments)
+        seen[e].status = log.segments[e][cases[e].segments - 1].status_cycle;
+    }
+    bool play = w.cmd_valid && (w.cmd_data >> 62) == 0;
+    int target = static_cast<int>((w.cmd_data >> 52) & 0x3ff);
+    int e = static_cast<int>((w.cmd_data >> 36) & 0xff) - 0x10;
+    if (play && !play_valid_before && e >= 0 && e < index && (target == (int)kPathFall || target == (int)kPathTaken)) {
+      seen[e].play = now;
+      seen[e].path = target == (int)kPathTaken;
+    }
+    play_valid_before = play;
+  };
+  bench.start_run(0);
+  run.wait_results(index, 3000000);
+  SeqCounters c = read_counters(bench);
+  print_counters("feed_forward", c);
+  bool pass = verdict(bench, c, index, true, summary);
+
+  for (int e = 0; e < index; ++e) {
+    const Case& cs = cases[e];
+    const DecoderLog& log = bench.log(cs.basis);
+    bool parity = false;
+    if (static_cast<int>(log.segments.size()) > e)
+      for (int n = 0; n < cs.segments && n < static_cast<int>(log.segments[e].size()); ++n)
+        parity ^= (log.segments[e][n].words.back() >> 16) & 1u;
+    int want = parity == cs.polarity;
+    if (seen[e].path != want)
+      bench.fail("feed-forward %d: path %d, the flips of %d segments give %d", e, seen[e].path, cs.segments, want);
+    std::printf("  figure feed_forward %d: basis %s, BRANCH on the %s decoder after %d segments, polarity %d, %s path, "
+                "first command %llu cycles after the status beat (cycle %llu to %llu)\n",
+                e, cs.basis ? "X" : "Z", cs.basis ? "X-check" : "Z-check", cs.segments, cs.polarity,
+                seen[e].path == 1 ? "taken" : "fall-through",
+                (unsigned long long)(seen[e].play - seen[e].status), (unsigned long long)seen[e].status,
+                (unsigned long long)seen[e].play);
+  }
+  return pass && bench.failures() == 0;
+}
+
+// ============================================================================
+// Test table
+// ============================================================================
+using TestFn = std::function<bool(const Options&, std::string&)>;
+
+const std::map<std::string, TestFn>& tests() {
+  static const std::map<std::string, TestFn> table = {
+      {"stream_z", [](const Options& o, std::string& s) { return test_stream(o, 0, s); }},
+      {"stream_x", [](const Options& o, std::string& s) { return test_stream(o, 1, s); }},
+      {"burst_z", [](const Options& o, std::string& s) { return test_burst(o, 0, s); }},
+      {"burst_x", [](const Options& o, std::string& s) { return test_burst(o, 1, s); }},
+      {"short_z", [](const Options& o, std::string& s) { return test_short(o, 0, s); }},
+      {"short_x", [](const Options& o, std::string& s) { return test_short(o, 1, s); }},
+      {"frame_delay", test_frame_delay},
+      {"result_hold", test_result_hold},
+      {"abort", test_abort},
+      {"active_reset", test_active_reset},
+      {"feed_forward", test_feed_forward},
+  };
+  return table;
+}
+
+}  // namespace
+
+// ============================================================================
+// Entry
+// ============================================================================
+int main(int argc, char** argv) {
+  Options options;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    options.args.push_back(arg);
+    auto value = [&](const char* key) -> const char* {
+      size_t n = std::strlen(key);
+      return arg.compare(0, n, key) == 0 ? arg.c_str() + n : nullptr;
+    };
+    if (const char* v = value("+test=")) options.test = v;
+    if (const char* v = value("+seed=")) {
+      options.seed = std::strtoull(v, nullptr, 0);
+      options.seed_given = true;
+    }
+    if (const char* v = value("+p=")) options.p = std::atof(v);
+    if (const char* v = value("+q=")) options.q = std::atof(v);
+    if (const char* v = value("+rounds=")) options.rounds = std::atoi(v);
+    if (const char* v = value("+model=")) options.model = std::atoi(v) != 0;
+    if (const char* v = value("+verbose=")) options.verbose = std::atoi(v);
+    if (const char* v = value("+selfcheck=")) options.selfcheck = std::atoi(v) != 0;
+    if (arg == "+list") {
+      for (const auto& entry : tests()) std::printf("%s\n", entry.first.c_str());
+      return 0;
+    }
+  }
+
+  auto found = tests().find(options.test);
+  if (found == tests().end()) {
+    std::printf("FAIL %s: no such test\n0 passed, 1 failed\n", options.test.c_str());
+    return 1;
+  }
+  std::string summary;
+  bool pass = found->second(options, summary);
+  std::printf("%s %s: %s\n", pass ? "PASS" : "FAIL", options.test.c_str(), summary.c_str());
+  std::printf("%d passed, %d failed\n", pass ? 1 : 0, pass ? 0 : 1);
+  return pass ? 0 : 1;
+}
