@@ -195,9 +195,10 @@ module cq_formal_union #(
   // Table views
   // ==========================================================================
 
-  // The window fields are arguments, because the slang front end did not
-  // build a function that reads module signals the same way.
-  function node_ok;
+  // Every function is automatic. The slang front end gives a static
+  // function one copy of its arguments, which becomes a latch when the
+  // function is called in only some branches of a combinational block.
+  function automatic node_ok;
     input [NODE_W-1:0] node;
     input [WROUND_W-1:0] limit;
     begin
@@ -205,14 +206,14 @@ module cq_formal_union #(
     end
   endfunction
 
-  function [NODE_ADDR_W-1:0] flat_addr;
+  function automatic [NODE_ADDR_W-1:0] flat_addr;
     input [NODE_W-1:0] node;
     begin
       flat_addr = node[NODE_W-1:STAB_W] * NUM_STABS + node[STAB_W-1:0];
     end
   endfunction
 
-  function entry_ok;
+  function automatic entry_ok;
     input [FUSION_W-1:0] entry;
     input [WROUND_W-1:0] limit;
     input [DCOUNT_W-1:0] count;
@@ -254,7 +255,7 @@ module cq_formal_union #(
     end
   end
 
-  function [DEFECT_W-1:0] parent_of;
+  function automatic [DEFECT_W-1:0] parent_of;
     input [MAX_DEFECTS*DEFECT_W-1:0] parents;
     input [DEFECT_W-1:0] defect;
     begin
@@ -262,7 +263,7 @@ module cq_formal_union #(
     end
   endfunction
 
-  function [DCOUNT_W-1:0] size_of;
+  function automatic [DCOUNT_W-1:0] size_of;
     input [MAX_DEFECTS*DCOUNT_W-1:0] sizes;
     input [DEFECT_W-1:0] defect;
     begin
