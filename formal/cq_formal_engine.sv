@@ -3,7 +3,8 @@
 // ============================================================================
 
 // The obs_* inputs are tied to nets inside the engine by the proof script,
-// after flattening, because the front end takes no hierarchical names.
+// after flattening, because the front end takes no hierarchical names. The
+// free_* inputs drive the nets of the free peeler outputs in the same way.
 module cq_formal_engine #(
     parameter integer D             = 3,
     parameter integer CHECK_TYPE    = 0,
@@ -44,7 +45,18 @@ module cq_formal_engine #(
     obs_node_we,
     obs_node_addr,
     obs_node_wdata,
-    obs_node_rdata
+    obs_node_rdata,
+    free_busy,
+    free_done,
+    free_cl_en,
+    free_cl_addr,
+    free_edge_en,
+    free_edge_node,
+    free_link_we,
+    free_link_waddr,
+    free_link_wdata,
+    free_link_re,
+    free_link_raddr
 );
 
   `include "cq_defs.vh"
@@ -84,6 +96,17 @@ module cq_formal_engine #(
   input     [NODE_ADDR_W-1:0] obs_node_addr;
   input    [NODE_ENTRY_W-1:0] obs_node_wdata;
   input    [NODE_ENTRY_W-1:0] obs_node_rdata;
+  input                      free_busy;
+  input                      free_done;
+  input                      free_cl_en;
+  input       [DEFECT_W-1:0] free_cl_addr;
+  input                      free_edge_en;
+  input         [NODE_W-1:0] free_edge_node;
+  input                      free_link_we;
+  input    [NODE_ADDR_W-1:0] free_link_waddr;
+  input         [NODE_W-1:0] free_link_wdata;
+  input                      free_link_re;
+  input    [NODE_ADDR_W-1:0] free_link_raddr;
   // verilog_format: on
 
   localparam [4:0] ST_INIT = 5'd0;

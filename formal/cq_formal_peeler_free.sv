@@ -81,38 +81,9 @@ module cq_peeler #(
   input           [NODE_W-1:0]   link_rd_data;
   // verilog_format: on
 
-  (* anyseq *)reg                   free_busy;
-  (* anyseq *)reg                   free_done;
-  (* anyseq *)reg [ NUM_QUBITS-1:0] free_frame;
-  (* anyseq *)reg                   free_flip;
-  (* anyseq *)reg [  NUM_STABS-1:0] free_below;
-  (* anyseq *)reg [  NUM_STABS-1:0] free_above;
-  (* anyseq *)reg                   free_error;
-  (* anyseq *)reg                   free_cl_en;
-  (* anyseq *)reg [   DEFECT_W-1:0] free_cl_addr;
-  (* anyseq *)reg                   free_edge_en;
-  (* anyseq *)reg [     NODE_W-1:0] free_edge_node;
-  (* anyseq *)reg                   free_link_we;
-  (* anyseq *)reg [NODE_ADDR_W-1:0] free_link_waddr;
-  (* anyseq *)reg [     NODE_W-1:0] free_link_wdata;
-  (* anyseq *)reg                   free_link_re;
-  (* anyseq *)reg [NODE_ADDR_W-1:0] free_link_raddr;
-
-  assign busy           = free_busy;
-  assign done           = free_done;
-  assign frame          = free_frame;
-  assign flip           = free_flip;
-  assign art_below      = free_below;
-  assign art_above      = free_above;
-  assign internal_error = free_error;
-  assign cl_rd_en       = free_cl_en;
-  assign cl_rd_addr     = free_cl_addr;
-  assign edge_rd_en     = free_edge_en;
-  assign edge_rd_node   = free_edge_node;
-  assign link_wr_en     = free_link_we;
-  assign link_wr_addr   = free_link_waddr;
-  assign link_wr_data   = free_link_wdata;
-  assign link_rd_en     = free_link_re;
-  assign link_rd_addr   = free_link_raddr;
-
+  // The outputs are left undriven. The proof script drives the engine nets
+  // of those that reach the tables from free inputs of the harness. An
+  // anyseq attribute is not used, because the slang front end keeps it on
+  // the net but makes no free value of it, and the undriven net is then
+  // folded to a constant.
 endmodule

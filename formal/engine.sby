@@ -21,7 +21,9 @@ cover: smtbmc yices
 [script]
 # Windows are limited to three rounds and three defects, and the peeler has
 # free outputs, so that depth 48 fits the time budget. Depth 48 covers the
-# tag pass after reset, the first load and its first list scan.
+# tag pass after reset, the first load and its first list scan. The nets of
+# the peeler outputs that reach the tables are driven from free inputs, the
+# same in both front ends. Its result outputs reach no property.
 verilog: read_verilog -defer -formal -sv -I. cq_ram_1rw.v cq_ram_1r1w.v cq_stab_rom.v cq_edge_support.v cq_formal_peeler_free.sv cq_uf_merge.v cq_engine_scrub.v cq_engine_scan.v cq_engine_fusion.v cq_engine_tables.v cq_cluster_engine.v cq_formal_engine.sv
 verilog: hierarchy -top cq_formal_engine -chparam D 3 -chparam CHECK_TYPE 0 -chparam MAX_DEFECTS 8 -chparam RING_SLOTS 4 -chparam PROOF_ROUNDS 3 -chparam PROOF_DEFECTS 3
 slang: read_slang -I. --top cq_formal_engine -G D=3 -G CHECK_TYPE=0 -G MAX_DEFECTS=8 -G RING_SLOTS=4 -G PROOF_ROUNDS=3 -G PROOF_DEFECTS=3 cq_ram_1rw.v cq_ram_1r1w.v cq_stab_rom.v cq_edge_support.v cq_formal_peeler_free.sv cq_uf_merge.v cq_engine_scrub.v cq_engine_scan.v cq_engine_fusion.v cq_engine_tables.v cq_cluster_engine.v cq_formal_engine.sv
@@ -40,6 +42,17 @@ connect -set obs_node_we dut.node_we
 connect -set obs_node_addr dut.node_addr_sel
 connect -set obs_node_wdata dut.node_wdata
 connect -set obs_node_rdata dut.node_rdata
+connect -set dut.peel_busy free_busy
+connect -set dut.peel_done free_done
+connect -set dut.peel_cl_rd_en free_cl_en
+connect -set dut.peel_cl_rd_addr free_cl_addr
+connect -set dut.peel_edge_rd_en free_edge_en
+connect -set dut.peel_edge_rd_node free_edge_node
+connect -set dut.peel_link_wr_en free_link_we
+connect -set dut.peel_link_wr_addr free_link_waddr
+connect -set dut.peel_link_wr_data free_link_wdata
+connect -set dut.peel_link_rd_en free_link_re
+connect -set dut.peel_link_rd_addr free_link_raddr
 opt_clean
 memory_map -formal
 opt -full
