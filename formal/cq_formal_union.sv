@@ -450,6 +450,14 @@ module cq_formal_union #(
   // Invariants
   // ==========================================================================
 
+  // union by size, a tie to the lower defect index
+  wire uniting = (obs_state == FU_UNION) && (obs_root_a != obs_root_b);
+  wire [DCOUNT_W-1:0] winner_size = size_of(size, obs_winner);
+  wire [DCOUNT_W-1:0] loser_size = size_of(size, obs_loser);
+  wire pair_ok = (obs_winner == obs_root_a && obs_loser == obs_root_b)
+      || (obs_winner == obs_root_b && obs_loser == obs_root_a);
+  wire by_size = (winner_size > loser_size) || (winner_size == loser_size && obs_winner < obs_loser);
+
   always @(*) begin
     if (!first) begin
       assert (chains_ok);
@@ -460,6 +468,7 @@ module cq_formal_union #(
       assert (ahead_ok);
       assert (fetch_ok);
       assert (index_ok);
+      if (uniting) assert (pair_ok && by_size);
     end
   end
 
@@ -482,6 +491,9 @@ module cq_formal_union #(
       cover (obs_state == FU_ROOT_A && cl_write);
       cover (obs_state == FU_JOIN && cl_write);
       cover (obs_state == FU_ROOT_B && state_q == FU_ROOT_B);
+      // a tie decided by the index, and a larger cluster of higher index
+      cover (uniting && winner_size == loser_size);
+      cover (uniting && winner_size > loser_size && obs_winner > obs_loser);
       // the next entry after a union, and the end of the pass
       cover (obs_state == FU_ENTRY && state_q == FU_LOSER);
       cover (done);
