@@ -22,6 +22,7 @@ TASKS  := dispatcher:bmc dispatcher:cover \
           engine:bmc engine:cover \
           union:prove union:cover \
           slots:prove slots:cover \
+          slots_reset:prove slots_reset:cover \
           reorder:prove reorder:cover
 PROOFS := $(foreach t,$(TASKS),$(t) $(word 1,$(subst :, ,$(t))):slang_$(word 2,$(subst :, ,$(t))))
 

@@ -5,12 +5,15 @@
 // The slot table starts in any state that meets the ring invariants below,
 // with the segments from commit_seq - 1 up to open_seq - 1 in the ring, and
 // the proof shows by induction that admissions, closes and in-order commits
-// keep them. The release of every slot then follows the specification. The
-// obs_* inputs are tied to registers inside the slot table by the script.
+// keep them. The release of every slot then follows the specification. With
+// FROM_RESET set, the table is reset in the first cycle instead and the
+// ring starts empty, so the same induction holds from reset. The obs_*
+// inputs are tied to registers inside the slot table by the script.
 module cq_formal_slots #(
     parameter integer D           = 3,
     parameter integer MAX_DEFECTS = 8,
-    parameter integer RING_SLOTS  = 4
+    parameter integer RING_SLOTS  = 4,
+    parameter integer FROM_RESET  = 0
 ) (
     clk,
     seg_open_valid,
@@ -60,6 +63,7 @@ module cq_formal_slots #(
   // ==========================================================================
 
   // Free at the start, so the ring may stand anywhere in sequence space
+  reg                   first = 1'b1;
   reg  [     SEQ_W-1:0] open_seq;
   reg  [     SEQ_W-1:0] commit_seq;
   reg                   active;
@@ -100,14 +104,17 @@ module cq_formal_slots #(
   wire [                      3:0] windows_waiting;
   wire [                 SLOT_W:0] ring_occupancy;
 
-  // Reset stays high, so every register of the table starts free.
+  // Without FROM_RESET the reset stays high, so every register of the
+  // table starts free.
+  wire table_rst_n = (FROM_RESET == 0) || !first;
+
   cq_dispatch_slots #(
       .D          (D),
       .MAX_DEFECTS(MAX_DEFECTS),
       .RING_SLOTS (RING_SLOTS)
   ) dut (
       .clk               (clk),
-      .rst_n             (1'b1),
+      .rst_n             (table_rst_n),
       .seg_open_valid    (seg_open_valid),
       .seg_open_seq      (open_seq),
       .seg_open_first    (next_first),
@@ -223,12 +230,18 @@ module cq_formal_slots #(
   // Neighbours
   // ==========================================================================
 
-  reg first = 1'b1;
-
   always @(*) begin
     if (first) begin
       assume (ring_ok);
-      assume (slot_alloc == spec_alloc);
+      if (FROM_RESET == 0) begin
+        assume (slot_alloc == spec_alloc);
+      end else begin
+        // an empty ring after the end of an experiment, with no event in
+        // the reset cycle
+        assume (open_seq == {SEQ_W{1'b0}} && commit_seq == {SEQ_W{1'b0}});
+        assume (!active && next_first && !next_seam);
+        assume (!seg_open_valid && !seg_close_valid && !commit_valid);
+      end
     end
 
     // Ingest opens a segment when its slot is free and the last one is
