@@ -76,3 +76,4 @@ cq_formal_peeler_free.sv
 ../rtl/cq_defs.vh
 ../rtl/cq_geometry.vh
 ../rtl/cq_engine_layout.vh
+../rtl/cq_flat_addr.vh

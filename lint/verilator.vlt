@@ -18,6 +18,5 @@ lint_off -rule DECLFILENAME -file "*/asap7_macro_stubs.v"
 // A function of a child module is reported as hiding the function of the
 // same name in its parent (cq_cluster_engine), although module scopes do
 // not nest. The functions are local to each module.
-lint_off -rule VARHIDDEN -file "*rtl/cq_peeler.v" -match "*'node_addr'"
-lint_off -rule VARHIDDEN -file "*rtl/cq_peel_forest.v" -match "*'node_addr'"
+lint_off -rule VARHIDDEN -file "*rtl/cq_flat_addr.vh" -match "*'flat_addr'"
 lint_off -rule VARHIDDEN -file "*rtl/cq_engine_layout.vh" -match "*'pack_entry'"

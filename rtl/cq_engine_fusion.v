@@ -55,9 +55,8 @@ module cq_engine_fusion #(
   /* verilator lint_off UNUSEDPARAM */
   `include "cq_defs.vh"
   `include "cq_engine_layout.vh"
+  `include "cq_flat_addr.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  localparam [NODE_ADDR_W-1:0] STABS_PER_ROUND = NUM_STABS[NODE_ADDR_W-1:0];
 
   // --------------------------------------------------------------------------
   // States
@@ -74,17 +73,6 @@ module cq_engine_fusion #(
   localparam [FU_W-1:0] FU_ROOT_B = 4'd8;
   localparam [FU_W-1:0] FU_UNION = 4'd9;
   localparam [FU_W-1:0] FU_LOSER = 4'd10;
-
-  function [NODE_ADDR_W-1:0] flat_addr;
-    input [NODE_W-1:0] node;
-    reg [NODE_ADDR_W-1:0] round;
-    reg [NODE_ADDR_W-1:0] stab;
-    begin
-      round     = {{(NODE_ADDR_W - WROUND_W) {1'b0}}, node[NODE_W-1:STAB_W]};
-      stab      = {{(NODE_ADDR_W - STAB_W) {1'b0}}, node[STAB_W-1:0]};
-      flat_addr = round * STABS_PER_ROUND + stab;
-    end
-  endfunction
 
   // --------------------------------------------------------------------------
   // Registers

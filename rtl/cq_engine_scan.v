@@ -74,10 +74,10 @@ module cq_engine_scan #(
   /* verilator lint_off UNUSEDPARAM */
   `include "cq_defs.vh"
   `include "cq_engine_layout.vh"
+  `include "cq_flat_addr.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [DCOUNT_W-1:0] DEFECT_LIMIT = MAX_DEFECTS[DCOUNT_W-1:0];
-  localparam [NODE_ADDR_W-1:0] STABS_PER_ROUND = NUM_STABS[NODE_ADDR_W-1:0];
 
   // --------------------------------------------------------------------------
   // States
@@ -91,17 +91,6 @@ module cq_engine_scan #(
   localparam [SC_W-1:0] SC_GROW = 3'd5;
   localparam [SC_W-1:0] SC_STEP = 3'd6;
   localparam [SC_W-1:0] SC_END = 3'd7;
-
-  function [NODE_ADDR_W-1:0] flat_addr;
-    input [NODE_W-1:0] node;
-    reg [NODE_ADDR_W-1:0] round;
-    reg [NODE_ADDR_W-1:0] stab;
-    begin
-      round     = {{(NODE_ADDR_W - WROUND_W) {1'b0}}, node[NODE_W-1:STAB_W]};
-      stab      = {{(NODE_ADDR_W - STAB_W) {1'b0}}, node[STAB_W-1:0]};
-      flat_addr = round * STABS_PER_ROUND + stab;
-    end
-  endfunction
 
   // --------------------------------------------------------------------------
   // Registers

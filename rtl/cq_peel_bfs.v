@@ -50,6 +50,7 @@ module cq_peel_bfs #(
   /* verilator lint_off UNUSEDPARAM */
   `include "cq_defs.vh"
   `include "cq_geometry.vh"
+  `include "cq_flat_addr.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // ==========================================================================
@@ -66,15 +67,6 @@ module cq_peel_bfs #(
 
   localparam [QUEUE_PTR_W:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_PTR_W:0];
   localparam [SCAN_PTR_W:0] SCAN_FULL = SCAN_DEPTH[SCAN_PTR_W:0];
-  localparam [NODE_ADDR_W-1:0] STABS_STEP = NUM_STABS[NODE_ADDR_W-1:0];
-
-  function [NODE_ADDR_W-1:0] round_base;
-    input [WROUND_W-1:0] round;
-    begin
-      round_base = {{(NODE_ADDR_W - WROUND_W) {1'b0}}, round} * STABS_STEP;
-    end
-  endfunction
-
   // ==========================================================================
   // Geometry table
   // ==========================================================================
@@ -202,9 +194,7 @@ module cq_peel_bfs #(
   end
 
   wire [NODE_ADDR_W-1:0] step_addr = step_base + {{(NODE_ADDR_W - STAB_W) {1'b0}}, step_stab};
-  wire [NODE_ADDR_W-1:0] seed_addr = round_base(
-      seed_node[NODE_W-1:STAB_W]
-  ) + {{(NODE_ADDR_W - STAB_W) {1'b0}}, seed_node[STAB_W-1:0]};
+  wire [NODE_ADDR_W-1:0] seed_addr = flat_addr(seed_node);
 
   assign seed_ready    = !visit_valid_reg;
   assign state_rd_en   = seed_take || scan_step;
@@ -407,7 +397,7 @@ module cq_peel_bfs #(
         scan_round_reg[scan_wr_ptr_reg]     <= fetch_round;
         scan_stab_reg[scan_wr_ptr_reg]      <= fetch_stab;
         scan_neighbour_reg[scan_wr_ptr_reg] <= rom_neighbour[fetch_stab];
-        scan_base_reg[scan_wr_ptr_reg]      <= round_base(fetch_round);
+        scan_base_reg[scan_wr_ptr_reg]      <= flat_addr({fetch_round, {STAB_W{1'b0}}});
       end
       if (scan_step) scan_mask_reg[scan_rd_ptr_reg] <= head_rest;
     end

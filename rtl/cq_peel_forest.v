@@ -51,6 +51,7 @@ module cq_peel_forest #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "cq_defs.vh"
+  `include "cq_flat_addr.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // ==========================================================================
@@ -73,17 +74,6 @@ module cq_peel_forest #(
   localparam integer OPEN_COUNT_W = OPEN_PTR_W + 1;
 
   localparam [AHEAD_PTR_W:0] AHEAD_FULL = AHEAD_DEPTH[AHEAD_PTR_W:0];
-  localparam [NODE_ADDR_W-1:0] STABS_STEP = NUM_STABS[NODE_ADDR_W-1:0];
-
-  // flat address round * NUM_STABS + stab
-  function [NODE_ADDR_W-1:0] node_addr;
-    input [NODE_W-1:0] node;
-    begin
-      node_addr = {{(NODE_ADDR_W - WROUND_W) {1'b0}}, node[NODE_W-1:STAB_W]} * STABS_STEP +
-                  {{(NODE_ADDR_W - STAB_W) {1'b0}}, node[STAB_W-1:0]};
-    end
-  endfunction
-
   // ==========================================================================
   // Registers
   // ==========================================================================
@@ -174,7 +164,7 @@ module cq_peel_forest #(
 
   wire [AHEAD_PTR_W-1:0] issue_ptr = ahead_head_reg + {{(AHEAD_PTR_W - 1) {1'b0}}, test_valid_reg};
   wire [DEFECT_W-1:0] issue_index = ahead_index_reg[issue_ptr];
-  wire [NODE_ADDR_W-1:0] issue_addr = node_addr(ahead_node_reg[issue_ptr]);
+  wire [NODE_ADDR_W-1:0] issue_addr = flat_addr(ahead_node_reg[issue_ptr]);
   wire issue_ready = (ahead_count_reg > {{AHEAD_PTR_W{1'b0}}, test_valid_reg});
   wire issue_own_root = (ahead_parent_reg[issue_ptr] == issue_index);
   wire [OPEN_COUNT_W-1:0] open_reserved = open_count_reg +

@@ -47,6 +47,7 @@ module cq_peel_walk #(
   /* verilator lint_off UNUSEDPARAM */
   `include "cq_defs.vh"
   `include "cq_geometry.vh"
+  `include "cq_flat_addr.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // ==========================================================================
@@ -61,15 +62,6 @@ module cq_peel_walk #(
   localparam integer ORDER_PTR_W = 2;
 
   localparam [ORDER_PTR_W:0] ORDER_FULL = ORDER_DEPTH[ORDER_PTR_W:0];
-  localparam [NODE_ADDR_W-1:0] STABS_STEP = NUM_STABS[NODE_ADDR_W-1:0];
-
-  function [NODE_ADDR_W-1:0] round_base;
-    input [WROUND_W-1:0] round;
-    begin
-      round_base = {{(NODE_ADDR_W - WROUND_W) {1'b0}}, round} * STABS_STEP;
-    end
-  endfunction
-
   // ==========================================================================
   // Geometry tables
   // ==========================================================================
@@ -161,7 +153,7 @@ module cq_peel_walk #(
 
   wire [WROUND_W-1:0] link_round = link_rd_data[NODE_W-1:STAB_W];
   wire [STAB_W-1:0] link_stab = link_rd_data[STAB_W-1:0];
-  wire [NODE_ADDR_W-1:0] link_base = round_base(link_round);
+  wire [NODE_ADDR_W-1:0] link_base = flat_addr({link_round, {STAB_W{1'b0}}});
 
   // ==========================================================================
   // State and toggle reads

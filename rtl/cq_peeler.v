@@ -57,6 +57,7 @@ module cq_peeler #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "cq_defs.vh"
+  `include "cq_flat_addr.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // ==========================================================================
@@ -85,17 +86,6 @@ module cq_peeler #(
   localparam [COUNT_W-1:0] NODES_END = NUM_NODES[COUNT_W-1:0];
   localparam [COUNT_W-1:0] SLICE_STEP = SLICE_SIZE[COUNT_W-1:0];
   localparam [SLICE_W-1:0] SLICE_LAST = SLICE_LAST_INT[SLICE_W-1:0];
-
-  localparam [NODE_ADDR_W-1:0] STABS_STEP = NUM_STABS[NODE_ADDR_W-1:0];
-
-  // flat address round * NUM_STABS + stab
-  function [NODE_ADDR_W-1:0] node_addr;
-    input [NODE_W-1:0] node;
-    begin
-      node_addr = {{(NODE_ADDR_W - WROUND_W) {1'b0}}, node[NODE_W-1:STAB_W]} * STABS_STEP +
-                  {{(NODE_ADDR_W - STAB_W) {1'b0}}, node[STAB_W-1:0]};
-    end
-  endfunction
 
   // ==========================================================================
   // Control
@@ -145,7 +135,7 @@ module cq_peeler #(
       walk_start_reg    <= 1'b0;
       done_reg          <= 1'b0;
       mark_wr_valid_reg <= forest_defect_valid;
-      mark_wr_addr_reg  <= node_addr(cl_rd_node);
+      mark_wr_addr_reg  <= flat_addr(cl_rd_node);
       case (state_reg)
 
         // tag 0 into every entry
