@@ -230,52 +230,45 @@ module cq_peeler #(
   wire                   walk_link_rd_en;
   wire [NODE_ADDR_W-1:0] walk_link_rd_addr;
 
+  // write ports of both tables
   always @(*) begin
-    state_wr_en   = 1'b0;
-    state_wr_addr = forest_state_wr_addr;
-    state_wr_data = forest_state_wr_data;
-    case (state_reg)
-      ST_INIT: begin
-        state_wr_en   = 1'b1;
-        state_wr_addr = init_addr_reg[NODE_ADDR_W-1:0];
-        state_wr_data = {STATE_W{1'b0}};
-      end
-      ST_SCRUB: begin
-        state_wr_en   = (scrub_addr < NODES_END);
-        state_wr_addr = scrub_addr[NODE_ADDR_W-1:0];
-        state_wr_data = {STATE_W{1'b0}};
-      end
-      ST_FOREST: state_wr_en = forest_state_wr_en;
-      default:   state_wr_en = 1'b0;
-    endcase
-  end
-
-  assign state_rd_en   = forest_state_rd_en | walk_state_rd_en;
-  assign state_rd_addr = walk_state_rd_en ? walk_state_rd_addr : forest_state_rd_addr;
-  always @(*) begin
+    state_wr_en    = 1'b0;
+    state_wr_addr  = forest_state_wr_addr;
+    state_wr_data  = forest_state_wr_data;
     toggle_wr_en   = 1'b0;
     toggle_wr_addr = walk_toggle_wr_addr;
     toggle_wr_data = walk_toggle_wr_data;
     case (state_reg)
       ST_INIT: begin
+        state_wr_en    = 1'b1;
+        state_wr_addr  = init_addr_reg[NODE_ADDR_W-1:0];
+        state_wr_data  = {STATE_W{1'b0}};
         toggle_wr_en   = 1'b1;
         toggle_wr_addr = init_addr_reg[NODE_ADDR_W-1:0];
         toggle_wr_data = {TOGGLE_W{1'b0}};
       end
       ST_SCRUB: begin
+        state_wr_en    = (scrub_addr < NODES_END);
+        state_wr_addr  = scrub_addr[NODE_ADDR_W-1:0];
+        state_wr_data  = {STATE_W{1'b0}};
         toggle_wr_en   = (scrub_addr < NODES_END);
         toggle_wr_addr = scrub_addr[NODE_ADDR_W-1:0];
         toggle_wr_data = {TOGGLE_W{1'b0}};
       end
       ST_FOREST: begin
+        state_wr_en    = forest_state_wr_en;
         toggle_wr_en   = mark_wr_valid_reg;
         toggle_wr_addr = mark_wr_addr_reg;
         toggle_wr_data = {tag_reg, 1'b1};
       end
       ST_WALK: toggle_wr_en = walk_toggle_wr_en;
-      default: toggle_wr_en = 1'b0;
+      default: begin
+      end
     endcase
   end
+
+  assign state_rd_en   = forest_state_rd_en | walk_state_rd_en;
+  assign state_rd_addr = walk_state_rd_en ? walk_state_rd_addr : forest_state_rd_addr;
 
   cq_ram_1rw #(
       .WIDTH(STATE_W),
