@@ -27,12 +27,8 @@ TASKS  := dispatcher:bmc dispatcher:cover \
 PROOFS := $(foreach t,$(TASKS),$(t) $(word 1,$(subst :, ,$(t))):slang_$(word 2,$(subst :, ,$(t))))
 
 # Known failures run and are reported, and neither pass nor fail the
-# target. Through the slang front end the union harness does not build: in
-# the netlist that read_slang makes for it, the latch conversion drives bits
-# of the harness input that holds the fusion list. The slang build of the
-# engine harness reaches none of its cover points within 52 steps, so its
-# bounded pass shows nothing and is listed with them.
-KNOWN_FAILS := union:slang_prove union:slang_cover engine:slang_bmc engine:slang_cover
+# target. None is listed.
+KNOWN_FAILS :=
 KNOWN_NAMES := $(foreach p,$(KNOWN_FAILS),$(subst :,_,$(p)))
 
 proof_file = $(word 1,$(subst :, ,$(1)))
