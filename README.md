@@ -101,7 +101,7 @@ seeds. Each names the make target that measured it.
 | Gate level | the synthesized decoder passes the top-level `smoke` test bit-exact, and from unknown state every control output is known from the last reset cycle on | `make gate` |
 | 90% line and branch coverage | 99.1% of lines, 98.6% of branches (27 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`); 63 of the 65 cover points of the test plan hit, 2 not hit with their reasons | `make coverage` |
 | Mutants | 30 mutants, 15 in control logic: 28 killed, 2 waived with reasons in the table | `make mutants` |
-| Formal proofs at D = 3 | union-find invariants of every fusion step (from any state that meets them), the slot release rules and the reorder ordering proved unbounded; dispatcher rules from reset bounded at 30 cycles and engine tables at 48 cycles; each through both Yosys front ends, with the 4 known failures below | `make formal` |
+| Formal proofs at D = 3 | union-find invariants of every fusion step (from any state that meets them), union by size with ties to the lower defect index, the slot release rules from any ring state and from reset, and the reorder ordering proved unbounded; dispatcher rules from reset bounded at 30 cycles and engine tables at 48 cycles; all 24 proofs and covers pass through both Yosys front ends, which reach the same cover points at the same steps | `make formal` |
 
 The layout figures of `make pnr` per unit are given in the next table.
 Slacks are in ps, setup at the slow corner (WC) and hold at the fast
@@ -162,15 +162,15 @@ or a step not yet built.
   the defect test's tag compare that holds back the next state-table read,
   and the cluster parent walk (cluster read data as the next cluster
   address). None runs into another RAM's address.
-- `make formal` lists four known failures. Through the slang front end the
-  union harness does not build (several drivers on the fusion-list input)
-  and the engine harness reaches none of its cover points within 52 steps.
-  The dispatcher proof from reset is bounded at 30 cycles and does not
-  reach a seam released at the next core's commit (33 steps). That release
-  is proved by induction on the slot table from any ring state, but the
-  ring invariants themselves are not proved to hold after reset. Tags are
-  proved only to the bounded depth of the engine proof, and union by size
-  is not proved.
+- The dispatcher proof from reset is bounded at 30 cycles. A seam released
+  at the commit of the next core is first reached in step 36 of the
+  dispatcher harness (a cover run by hand at depth 48), and a bounded
+  proof run at depth 36 went past the 420 s limit of one proof.
+  That release is made by the slot table, whose release rules are proved
+  unbounded from reset (`slots_reset.sby`) under the slot harness's rules
+  for ingest and in-order commits. The other dispatcher rules are checked
+  past 30 cycles only in simulation. Tags are proved only to the bounded
+  depth of the engine proof.
 - Mutants m30 and m32 are waived by reasoning, not proved equivalent.
 - Two cover points of the test plan are not hit, each with its reason in
   `dv/coverage/cover_reasons.tsv`: the internal-error reason, which cannot
