@@ -57,6 +57,7 @@ module cq_peeler #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "cq_defs.vh"
+  `include "cq_flat_addr.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // ==========================================================================
@@ -85,17 +86,6 @@ module cq_peeler #(
   localparam [COUNT_W-1:0] NODES_END = NUM_NODES[COUNT_W-1:0];
   localparam [COUNT_W-1:0] SLICE_STEP = SLICE_SIZE[COUNT_W-1:0];
   localparam [SLICE_W-1:0] SLICE_LAST = SLICE_LAST_INT[SLICE_W-1:0];
-
-  localparam [NODE_ADDR_W-1:0] STABS_STEP = NUM_STABS[NODE_ADDR_W-1:0];
-
-  // flat address round * NUM_STABS + stab
-  function [NODE_ADDR_W-1:0] node_addr;
-    input [NODE_W-1:0] node;
-    begin
-      node_addr = {{(NODE_ADDR_W - WROUND_W) {1'b0}}, node[NODE_W-1:STAB_W]} * STABS_STEP +
-                  {{(NODE_ADDR_W - STAB_W) {1'b0}}, node[STAB_W-1:0]};
-    end
-  endfunction
 
   // ==========================================================================
   // Control
@@ -145,7 +135,7 @@ module cq_peeler #(
       walk_start_reg    <= 1'b0;
       done_reg          <= 1'b0;
       mark_wr_valid_reg <= forest_defect_valid;
-      mark_wr_addr_reg  <= node_addr(cl_rd_node);
+      mark_wr_addr_reg  <= flat_addr(cl_rd_node);
       case (state_reg)
 
         // tag 0 into every entry
@@ -240,52 +230,45 @@ module cq_peeler #(
   wire                   walk_link_rd_en;
   wire [NODE_ADDR_W-1:0] walk_link_rd_addr;
 
+  // write ports of both tables
   always @(*) begin
-    state_wr_en   = 1'b0;
-    state_wr_addr = forest_state_wr_addr;
-    state_wr_data = forest_state_wr_data;
-    case (state_reg)
-      ST_INIT: begin
-        state_wr_en   = 1'b1;
-        state_wr_addr = init_addr_reg[NODE_ADDR_W-1:0];
-        state_wr_data = {STATE_W{1'b0}};
-      end
-      ST_SCRUB: begin
-        state_wr_en   = (scrub_addr < NODES_END);
-        state_wr_addr = scrub_addr[NODE_ADDR_W-1:0];
-        state_wr_data = {STATE_W{1'b0}};
-      end
-      ST_FOREST: state_wr_en = forest_state_wr_en;
-      default:   state_wr_en = 1'b0;
-    endcase
-  end
-
-  assign state_rd_en   = forest_state_rd_en | walk_state_rd_en;
-  assign state_rd_addr = walk_state_rd_en ? walk_state_rd_addr : forest_state_rd_addr;
-  always @(*) begin
+    state_wr_en    = 1'b0;
+    state_wr_addr  = forest_state_wr_addr;
+    state_wr_data  = forest_state_wr_data;
     toggle_wr_en   = 1'b0;
     toggle_wr_addr = walk_toggle_wr_addr;
     toggle_wr_data = walk_toggle_wr_data;
     case (state_reg)
       ST_INIT: begin
+        state_wr_en    = 1'b1;
+        state_wr_addr  = init_addr_reg[NODE_ADDR_W-1:0];
+        state_wr_data  = {STATE_W{1'b0}};
         toggle_wr_en   = 1'b1;
         toggle_wr_addr = init_addr_reg[NODE_ADDR_W-1:0];
         toggle_wr_data = {TOGGLE_W{1'b0}};
       end
       ST_SCRUB: begin
+        state_wr_en    = (scrub_addr < NODES_END);
+        state_wr_addr  = scrub_addr[NODE_ADDR_W-1:0];
+        state_wr_data  = {STATE_W{1'b0}};
         toggle_wr_en   = (scrub_addr < NODES_END);
         toggle_wr_addr = scrub_addr[NODE_ADDR_W-1:0];
         toggle_wr_data = {TOGGLE_W{1'b0}};
       end
       ST_FOREST: begin
+        state_wr_en    = forest_state_wr_en;
         toggle_wr_en   = mark_wr_valid_reg;
         toggle_wr_addr = mark_wr_addr_reg;
         toggle_wr_data = {tag_reg, 1'b1};
       end
       ST_WALK: toggle_wr_en = walk_toggle_wr_en;
-      default: toggle_wr_en = 1'b0;
+      default: begin
+      end
     endcase
   end
+
+  assign state_rd_en   = forest_state_rd_en | walk_state_rd_en;
+  assign state_rd_addr = walk_state_rd_en ? walk_state_rd_addr : forest_state_rd_addr;
 
   cq_ram_1rw #(
       .WIDTH(STATE_W),
