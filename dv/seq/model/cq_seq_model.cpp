@@ -320,7 +320,10 @@ struct Model::State {
   uint32_t errors = 0, irq_enable = 0, start_pc = 0, timeout = TIMEOUT_RESET;
   uint32_t pc_reg = 0, prog_error = 0, time_hi = 0;
   uint32_t prog_addr = 0, prog_lo = 0, prog_hi = 0;
+  uint64_t prog_rdata = 0;
   uint32_t map_addr = 0;
+  std::array<uint32_t, MAP_WORDS> map_rdata{};
+  bool core_idle_at_access = false, closed_at_access = false;
   std::array<uint32_t, MAP_WORDS> map_wdata{};
   Counters counters;
   uint32_t peak[2] = {0, 0};
@@ -385,6 +388,8 @@ struct Model::State {
   int fifo_count(int type, int64_t c) const;
   int summary_count(int type, int64_t c) const;
   uint32_t status(int64_t c) const;
+  bool start_executes(int64_t c) const;
+  bool open_in(int64_t c) const { return unclosed > 0 || start_executes(c); }
   bool refused(bool write, uint32_t address, int64_t c) const;
   bool read(uint32_t address, int64_t c, uint32_t& value) const;
   bool logical_known(int type, int segments, int64_t at, bool& value) const;
@@ -428,7 +433,9 @@ void Model::State::reset() {
   errors = irq_enable = start_pc = pc_reg = prog_error = time_hi = 0;
   timeout = TIMEOUT_RESET;
   prog_addr = prog_lo = prog_hi = map_addr = 0;
+  prog_rdata = 0;
   map_wdata.fill(0);
+  map_rdata.fill(0);
   counters = Counters{};
   peak[0] = peak[1] = 0;
   clear_now = false;
@@ -589,7 +596,7 @@ void Model::State::execute_queue(const Inputs& in, int64_t c) {
       if (late) slot.late = true;
       if (!slot.discarded) {
         slot.trigger_accepted = true;
-        slot.deadline = c + static_cast<int64_t>(timeout);
+        slot.deadline = c + static_cast<int64_t>(std::max<uint32_t>(timeout, 2));
       }
     }
   }
@@ -1158,18 +1165,27 @@ int Model::State::fifo_count(int type, int64_t c) const {
 }
 
 // Every STATUS bit and every refusal sees the state at the start of the
-// cycle, so an experiment reads open from the cycle after its START.
+// cycle, but for an experiment's START, which opens it in its own cycle. The
+// queue field counts a command from the second cycle after its instruction.
 uint32_t Model::State::status(int64_t c) const {
-  int queue_count = static_cast<int>(queue.size());
+  int queue_count = 0;
+  for (const QueueEntry& entry : queue)
+    if (entry.exec + 2 <= c) ++queue_count;
   return static_cast<uint32_t>(running) | (static_cast<uint32_t>(busy) << 1) |
-         (static_cast<uint32_t>(unclosed > 0) << 2) | (static_cast<uint32_t>(error_halt) << 3) |
+         (static_cast<uint32_t>(open_in(c)) << 2) | (static_cast<uint32_t>(error_halt) << 3) |
          (static_cast<uint32_t>(queue_count & 0x7f) << 8) |
          (static_cast<uint32_t>(fifo_count(TYPE_X, c) & 0x7f) << 16) |
          (static_cast<uint32_t>(fifo_count(TYPE_Z, c) & 0x7f) << 24);
 }
 
-bool Model::State::refused(bool write, uint32_t address, int64_t) const {
-  bool open = unclosed > 0;
+// An experiment is open from the cycle its START executes
+bool Model::State::start_executes(int64_t c) const {
+  if (!running || c < earliest || (abort_at != NEVER && c >= abort_at)) return false;
+  return field(program[pc], 60, 4) == OP_START && !in_exp && started - joined < IN_FLIGHT;
+}
+
+bool Model::State::refused(bool write, uint32_t address, int64_t c) const {
+  bool open = open_in(c);
   if (write && address == REG_PROG_WDATA_HI) return running;
   if (!write && (address == REG_PROG_RDATA_LO || address == REG_PROG_RDATA_HI)) return running;
   if (write && address == REG_MAP_WDATA2) return open || map_addr >= static_cast<uint32_t>(params.feedlines);
@@ -1185,7 +1201,7 @@ bool Model::State::read(uint32_t address, int64_t c, uint32_t& value) const {
   if (address & 3) return false;
   const Counters& k = counters;
   // The map window past the last feedline has no RAM behind it and reads 0.
-  const MapEntry* map_word = map_addr < static_cast<uint32_t>(params.feedlines) ? &map[map_addr] : nullptr;
+  bool map_window = map_addr < static_cast<uint32_t>(params.feedlines);
   switch (address) {
     case REG_ID: value = ID_VALUE; return true;
     case REG_PARAMS:
@@ -1220,15 +1236,15 @@ bool Model::State::read(uint32_t address, int64_t c, uint32_t& value) const {
     case REG_PROG_ADDR: value = prog_addr; return true;
     case REG_PROG_WDATA_LO: value = prog_lo; return true;
     case REG_PROG_WDATA_HI: value = prog_hi; return true;
-    case REG_PROG_RDATA_LO: value = static_cast<uint32_t>(program[prog_addr]); return true;
-    case REG_PROG_RDATA_HI: value = static_cast<uint32_t>(program[prog_addr] >> 32); return true;
+    case REG_PROG_RDATA_LO: value = static_cast<uint32_t>(prog_rdata); return true;
+    case REG_PROG_RDATA_HI: value = static_cast<uint32_t>(prog_rdata >> 32); return true;
     case REG_MAP_ADDR: value = map_addr; return true;
     case REG_MAP_WDATA0: value = map_wdata[0]; return true;
     case REG_MAP_WDATA1: value = map_wdata[1]; return true;
     case REG_MAP_WDATA2: value = map_wdata[2]; return true;
-    case REG_MAP_RDATA0: value = map_word ? map_word->words[0] : 0; return true;
-    case REG_MAP_RDATA1: value = map_word ? map_word->words[1] : 0; return true;
-    case REG_MAP_RDATA2: value = map_word ? map_word->words[2] & 0xffffff : 0; return true;
+    case REG_MAP_RDATA0: value = map_window ? map_rdata[0] : 0; return true;
+    case REG_MAP_RDATA1: value = map_window ? map_rdata[1] : 0; return true;
+    case REG_MAP_RDATA2: value = map_window ? map_rdata[2] & 0xffffff : 0; return true;
     case REG_SNAP_Z_EXP:
     case REG_SNAP_X_EXP: {
       const Snapshot& s = tracker[address == REG_SNAP_X_EXP ? TYPE_X : TYPE_Z].snapshot;
@@ -1289,14 +1305,22 @@ void Model::State::apb(const Inputs& in, int64_t c, bool run_allowed) {
     case REG_START_PC: start_pc = d & 0x3ff; break;
     case REG_ROUND_TIMEOUT: timeout = d & 0xffff; break;
     case REG_CNT_CLEAR: clear_now = d & 1; break;
-    case REG_PROG_ADDR: prog_addr = d & 0x3ff; break;
+    // The window registers load only on an address write, and only while
+    // the RAM's owner is idle
+    case REG_PROG_ADDR:
+      prog_addr = d & 0x3ff;
+      if (core_idle_at_access) prog_rdata = program[prog_addr];
+      break;
     case REG_PROG_WDATA_LO: prog_lo = d; break;
     case REG_PROG_WDATA_HI:
       prog_hi = d;
       program[prog_addr] = (static_cast<uint64_t>(d) << 32) | prog_lo;
       prog_addr = (prog_addr + 1) & 0x3ff;
       break;
-    case REG_MAP_ADDR: map_addr = d & 0x7f; break;
+    case REG_MAP_ADDR:
+      map_addr = d & 0x7f;
+      if (closed_at_access && map_addr < static_cast<uint32_t>(params.feedlines)) map_rdata = map[map_addr].words;
+      break;
     case REG_MAP_WDATA0: map_wdata[0] = d; break;
     case REG_MAP_WDATA1: map_wdata[1] = d; break;
     case REG_MAP_WDATA2:
@@ -1416,6 +1440,8 @@ void Model::step(const Inputs& in) {
 
   bool run_allowed = false;
   bool access = s.apb_accepts(in, c, run_allowed);
+  s.core_idle_at_access = !s.running;
+  s.closed_at_access = !s.open_in(c);
 
   s.core(c);
   s.execute_queue(in, c);

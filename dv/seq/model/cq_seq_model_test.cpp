@@ -892,6 +892,52 @@ void test_reset() {
   CHECK(b.model.program_word(1) == insn_play(0, 1, 0, 0) && b.model.map_entry(36).role(0) == ROLE_DATA, "RAMs kept");
 }
 
+// ----------------------------------------------------------------------------
+// Queue field of STATUS, timeout floor and the RAM read windows
+// ----------------------------------------------------------------------------
+void test_windows() {
+  Bench b;
+  b.load({insn_retime(1000), insn_play(0, 1, 0, 0), insn(OP_HALT)});
+  int64_t a = b.start_run();
+  int64_t play = a + 4;
+  while (b.now < play + 1) b.cycle();
+  CHECK(((b.model.read_register(REG_STATUS) >> 8) & 0x7f) == 0, "command not counted in E + 1");
+  b.cycle();
+  CHECK(((b.model.read_register(REG_STATUS) >> 8) & 0x7f) == 1, "command counted from E + 2");
+  b.run(1200);
+
+  // Address writes load the window, data writes do not
+  b.write(REG_PROG_ADDR, 40);
+  b.write(REG_PROG_WDATA_LO, 0x01020304);
+  b.write(REG_PROG_WDATA_HI, 0x05060708);
+  CHECK(b.read(REG_PROG_RDATA_LO) == 0 && b.read(REG_PROG_ADDR) == 41, "data write leaves PROG_RDATA");
+  b.write(REG_PROG_ADDR, 40);
+  CHECK(b.read(REG_PROG_RDATA_HI) == 0x05060708, "address write loads PROG_RDATA");
+  b.write(REG_MAP_ADDR, 36);
+  uint32_t entry = b.read(REG_MAP_RDATA0);
+  CHECK(entry == b.model.map_entry(36).words[0] && entry != 0, "address write loads MAP_RDATA");
+  b.write(REG_MAP_ADDR, 80);
+  CHECK(b.read(REG_MAP_RDATA0) == 0 && b.read(REG_MAP_RDATA2) == 0, "MAP_RDATA zero past the last feedline");
+  b.write(REG_MAP_ADDR, 127);
+  CHECK(b.read(REG_MAP_RDATA1) == 0, "MAP_RDATA zero at 127");
+
+  // Timeouts 0 and 1 act as 2: a round with no result closes two cycles after its trigger
+  for (uint32_t timeout : {0u, 1u, 2u}) {
+    Bench t;
+    t.sent = [](int, int) { return false; };
+    t.write(REG_ROUND_TIMEOUT, timeout);
+    CHECK(t.read(REG_ROUND_TIMEOUT) == timeout, "timeout %u reads back", timeout);
+    t.load({insn_start(0, false, false), insn_retime(20), insn_meas(0, 7, 1, 2, false), insn_wait(100),
+            insn_meas(0, 7, 1, 2, true), insn(OP_END), insn(OP_HALT)});
+    int64_t run = t.start_run();
+    while (t.now < run + 400 && t.syn[0].size() < 2) t.cycle();
+    CHECK(t.syn[0].size() == 2 && t.commands.size() == 2, "timeout %u: two rounds", timeout);
+    if (t.syn[0].empty() || t.commands.empty()) continue;
+    CHECK(t.syn[0][0].first_valid == t.commands[0].cycle + 2 + 2 + 3, "timeout %u: round at %lld, want %lld",
+          timeout, (long long)t.syn[0][0].first_valid, (long long)(t.commands[0].cycle + 7));
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -910,7 +956,7 @@ int main() {
       {"fifo_credit", test_fifo_credit},   {"in_flight", test_in_flight},
       {"frame_ready", test_frame_ready},   {"duplicate", test_duplicate},
       {"reset", test_reset},               {"abort_final", test_abort_final},
-      {"abort_presented", test_abort_presented},
+      {"abort_presented", test_abort_presented}, {"windows", test_windows},
   };
   int passed = 0, failed = 0;
   for (const Case& c : cases) {
