@@ -312,6 +312,12 @@ void DecoderStandIn::decode(bool complete, uint64_t now) {
         words.back() = (words.back() & ~0xffffu) | segment.index;
       }
     }
+    auto resized = resized_.find({experiment, static_cast<int>(n)});
+    if (resized != resized_.end()) {
+      uint32_t status = words.back();
+      words.resize(resized->second, 0u);
+      words.push_back(status);
+    }
     for (size_t w = 0; w < words.size(); ++w) {
       Word word;
       word.data = words[w];

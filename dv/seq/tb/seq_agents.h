@@ -154,6 +154,8 @@ class DecoderStandIn {
   double gaps = 0.0;            // chance of an idle cycle between words
   void corrupt_index(int experiment, int segment) { corrupt_.push_back({experiment, segment}); }
   void mark_invalid(int experiment, int segment) { invalid_.push_back({experiment, segment}); }
+  // Sends the segment with this many data words, zeros added or words left off
+  void resize_segment(int experiment, int segment, int words) { resized_[{experiment, segment}] = words; }
   void flush() { flush_ = true; }
 
   void drive(SeqInputs& in, cq::Rng& rng, uint64_t now);
@@ -185,6 +187,7 @@ class DecoderStandIn {
   std::vector<std::vector<ReceivedRound>> rounds_;
   std::vector<std::vector<cq::SegmentOut>> segments_;  // as sent, after corruption
   std::vector<std::pair<int, int>> corrupt_, invalid_;
+  std::map<std::pair<int, int>, int> resized_;
   std::deque<Word> pending_;
   int closed_ = 0;
   int emitted_ = 0;  // segments of the open experiment already queued

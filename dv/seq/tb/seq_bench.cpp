@@ -229,6 +229,10 @@ void SeqBench::reset(int cycles, bool access_in_first_cycle) {
   if (keep_access) apb.enter_access();
   in_reset_ = false;
   now_ = 0;
+  lagged_value_.fill(0);
+  lagged_changed_.fill(-2 * seqreg::kEventLag);
+  irq_value_ = false;
+  irq_changed_ = -2 * seqreg::kEventLag;
   clear_agents();
 }
 
@@ -257,7 +261,9 @@ void SeqBench::step() {
   SeqOutputs out = dut_->outputs();
   if (ref_) {
     ref_->apply(in);
-    compare(in, out, ref_->outputs());
+    SeqOutputs expected = ref_->outputs();
+    track_lagged(expected);
+    compare(in, out, expected);
   }
   if (!stopped_) observe(in, out);
 
@@ -273,6 +279,40 @@ void SeqBench::step() {
   ++total_;
 }
 
+// ----------------------------------------------------------------------------
+// Registers and irq behind their events
+// ----------------------------------------------------------------------------
+// The model shows an event in the cycle after it and the block within six
+// cycles, so these values are compared only once the model has held them for
+// six cycles. The closing reads, taken with the block idle, compare exactly.
+void SeqBench::track_lagged(const SeqOutputs& ref) {
+  int64_t t = static_cast<int64_t>(now_);
+  for (int i = 0; i < seqreg::kLaggedCount; ++i) {
+    uint32_t value = ref_->peek(seqreg::kLaggedReads[i]);
+    if (value != lagged_value_[i]) {
+      lagged_value_[i] = value;
+      lagged_changed_[i] = t;
+    }
+  }
+  if (ref.irq != irq_value_) {
+    irq_value_ = ref.irq;
+    irq_changed_ = t;
+  }
+}
+
+bool SeqBench::settled(int64_t changed) const {
+  return static_cast<int64_t>(now_) >= changed + seqreg::kEventLag - 1;
+}
+
+int SeqBench::lagged_index(uint32_t addr) const {
+  for (int i = 0; i < seqreg::kLaggedCount; ++i)
+    if (seqreg::kLaggedReads[i] == addr) return i;
+  return -1;
+}
+
+// ----------------------------------------------------------------------------
+// Port comparison
+// ----------------------------------------------------------------------------
 void SeqBench::compare(const SeqInputs& in, const SeqOutputs& got, const SeqOutputs& exp) {
   if (stopped_) return;
   auto one = [this](const char* port, uint64_t e, uint64_t g, int digits) {
@@ -303,12 +343,18 @@ void SeqBench::compare(const SeqInputs& in, const SeqOutputs& got, const SeqOutp
   one("s_apb_pready", exp.pready, got.pready, 1);
   if (in.psel && in.penable && exp.pready) {
     one("s_apb_pslverr", exp.pslverr, got.pslverr, 1);
-    if (!in.pwrite) {
+    int lagged = lagged_index(in.paddr);
+    bool compared = lagged < 0 || settled(lagged_changed_[lagged]);
+    if (exact_reads_ && !compared) {
+      ++unsettled_closing_;
+      compared = true;
+    }
+    if (!in.pwrite && compared) {
       std::string port = "s_apb_prdata (read of " + hex(in.paddr, 3) + ")";
       one(port.c_str(), exp.prdata, got.prdata, 8);
     }
   }
-  one("irq", exp.irq, got.irq, 1);
+  if (settled(irq_changed_)) one("irq", exp.irq, got.irq, 1);
 }
 
 void SeqBench::observe(const SeqInputs& in, const SeqOutputs& out) {
@@ -422,12 +468,18 @@ bool SeqBench::finish_program(int results, uint64_t max_cycles) {
 }
 
 void SeqBench::closing_reads() {
+  exact_reads_ = true;
+  unsettled_closing_ = 0;
   for (uint32_t addr : seqreg::kClosingReads) read(addr, nullptr);
   for (int w = 0; w < kFrameWords; ++w) {
     read(seqreg::SNAP_Z + 4 * w, nullptr);
     read(seqreg::SNAP_X + 4 * w, nullptr);
   }
   run_apb(4000);
+  exact_reads_ = false;
+  if (unsettled_closing_ > 0)
+    fail(std::to_string(unsettled_closing_) + " closing reads of counters or ERRORS came within six cycles of a " +
+         "change in the model, so the block was not idle");
 }
 
 // ============================================================================

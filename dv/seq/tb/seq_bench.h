@@ -4,6 +4,7 @@
 #pragma once
 
 #include <cstdint>
+#include <array>
 #include <functional>
 #include <map>
 #include <memory>
@@ -116,6 +117,9 @@ class SeqBench {
 
  private:
   void compare(const SeqInputs& in, const SeqOutputs& dut, const SeqOutputs& ref);
+  void track_lagged(const SeqOutputs& ref);
+  bool settled(int64_t changed) const;
+  int lagged_index(uint32_t addr) const;
   void observe(const SeqInputs& in, const SeqOutputs& out);
   void check_reset_outputs(const SeqOutputs& out);
   void clear_agents();
@@ -133,6 +137,14 @@ class SeqBench {
   int assertion_errors_ = 0;
   uint64_t last_access_ = 0;
   std::multimap<uint64_t, std::function<void()>> actions_;
+
+  // Last change of each lagged register and of irq in the model
+  std::array<uint32_t, seqreg::kLaggedCount> lagged_value_{};
+  std::array<int64_t, seqreg::kLaggedCount> lagged_changed_{};
+  bool irq_value_ = false;
+  int64_t irq_changed_ = 0;
+  bool exact_reads_ = false;
+  int unsettled_closing_ = 0;
 
   std::vector<CommandRecord> commands_;
   std::vector<ResultRecord> results_;

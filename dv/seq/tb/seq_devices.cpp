@@ -69,6 +69,7 @@ class ModelDevice : public SeqDevice {
     return out;
   }
 
+  uint32_t peek(uint32_t addr) override { return in_reset_ ? 0 : model_.read_register(addr); }
   void clock() override {
     if (in_reset_)
       model_.reset();

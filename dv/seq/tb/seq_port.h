@@ -90,5 +90,6 @@ class SeqDevice {
   virtual SeqOutputs outputs() = 0;
   virtual void clock() = 0;                          // rising edge
   virtual int assertion_errors() { return 0; }
+  virtual uint32_t peek(uint32_t) { return 0; }     // register value now, without an access
   virtual void finish() {}
 };

@@ -92,6 +92,13 @@ constexpr uint32_t kClosingReads[] = {
     CNT_RESULTS,  CNT_ORDER,      CNT_INVALID,  PEAK_FIFO,      PROG_ADDR,      MAP_ADDR,      SNAP_Z_EXP,
     SNAP_X_EXP,   TIME_LO};
 
+// Registers that follow their event within six cycles
+constexpr uint32_t kLaggedReads[] = {
+    ERRORS,         CNT_COMMANDS,   CNT_LATE,       CNT_FEEDBACK, CNT_COND_FALSE, CNT_SLIP,   CNT_UNEXPECTED,
+    CNT_DUPLICATE,  CNT_INCOMPLETE, CNT_ROUNDS,     CNT_RESULTS,  CNT_ORDER,      CNT_INVALID, PEAK_FIFO};
+constexpr int kLaggedCount = sizeof(kLaggedReads) / sizeof(kLaggedReads[0]);
+constexpr int kEventLag    = 6;
+
 // ----------------------------------------------------------------------------
 // Result word
 // ----------------------------------------------------------------------------

@@ -6,6 +6,7 @@
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -160,6 +161,9 @@ bool cplay_case(const Options& options, uint64_t seed, const char* name, int whi
     // Unknown: released before the result can have arrived
     for (int qid : qids) program.add(cplay(20, 0x10, 1, 2, qid, 0, 0));
     program.add(wait(1500));
+    // QIDs past the last qubit are never known, also after the readout
+    for (int qid : {kQubits, 600, 1023}) program.add(cplay(0, 0x11, 1, 2, qid, 0, 0));
+    program.add(wait(10));
   } else {
     program.add(wait(1500));
     for (int qid : qids) {
@@ -398,6 +402,89 @@ bool test_irq(const Options& options, uint64_t seed) {
   return conclude(bench);
 }
 
+// CNT_CLEAR and an ERRORS clear in mid-run, with late commands counting
+// around them, then both again once idle; TIME_HI after a TIME_LO read
+bool test_counters(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "counters", seed);
+  prepare(bench);
+  plan(bench, 0, 0, 8);
+  Program program;
+  program.add(start(100, 0, 0));
+  program.add(loop(8));
+  program.add(play(0, 1, 1, 1));
+  program.add(play(0, 2, 2, 2));  // one late per round
+  program.add(meas(4, false));
+  program.add(wait(kPeriod));
+  program.add(endloop());
+  program.add(meas(4, true));
+  program.add(end());
+  program.add(halt());
+  bench.load_program(program);
+  // The clears come 20 cycles after the fifth late command, which follows
+  // the fourth trigger by 397 cycles
+  int triggers = 0;
+  bench.fabric.on_trigger = [&](int, int, uint64_t t) {
+    if (++triggers != 4) return;
+    bench.at(t + 396 + 20, [&] {
+      bench.write(seqreg::CNT_CLEAR, 1);
+      bench.write(seqreg::ERRORS, 1u << seqreg::ERR_LATE);
+    });
+  };
+  bench.run_program(0);
+  bench.run_apb();
+  bench.finish_program(1, 30000);
+  expect_count(bench, seqreg::CNT_LATE, "CNT_LATE", is_nonzero, "nonzero");
+  bench.write(seqreg::CNT_CLEAR, 1);
+  bench.write(seqreg::ERRORS, seqreg::ERR_ALL);
+  bench.run_apb();
+  expect_count(bench, seqreg::CNT_COMMANDS, "CNT_COMMANDS", is_zero, "0 after the clear");
+  expect_count(bench, seqreg::PEAK_FIFO, "PEAK_FIFO", is_zero, "0 after the clear");
+  expect_errors(bench, 0, seqreg::ERR_ALL);
+  bench.read(seqreg::TIME_LO, nullptr);
+  bench.read(seqreg::TIME_HI, nullptr);
+  return conclude(bench);
+}
+
+// CNT_CLEAR, and then an ERRORS clear of LATE, swept from three cycles before
+// to seven after a late command's acceptance, one offset per round. Each
+// clear is followed by reads of CNT_LATE and ERRORS once the model has
+// settled, and irq is compared throughout.
+bool test_clear_race(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "clear_race", seed);
+  prepare(bench);
+  const int offsets = 11, rounds = 2 * offsets + 2;
+  plan(bench, 0, 0, rounds);
+  Program program;
+  program.add(start(100, 0, 0));
+  program.add(loop(rounds));
+  program.add(play(0, 1, 1, 1));
+  program.add(play(0, 2, 2, 2));
+  program.add(meas(4, false));
+  program.add(wait(kPeriod));
+  program.add(endloop());
+  program.add(meas(4, true));
+  program.add(end());
+  program.add(halt());
+  bench.load_program(program);
+  int triggers = 0;
+  bench.fabric.on_trigger = [&](int, int, uint64_t t) {
+    int step = triggers++;
+    if (step >= 2 * offsets) return;
+    int delta = step % offsets - 3;
+    uint32_t addr = step < offsets ? seqreg::CNT_CLEAR : seqreg::ERRORS;
+    uint32_t data = step < offsets ? 1u : 1u << seqreg::ERR_LATE;
+    bench.at(t + 396 + delta, [&bench, addr, data] { bench.write(addr, data); });
+    bench.at(t + 396 + delta + 60, [&bench] {
+      bench.read(seqreg::CNT_LATE, nullptr);
+      bench.read(seqreg::ERRORS, nullptr);
+    });
+  };
+  bench.run_program(0);
+  bench.run_apb();
+  bench.finish_program(1, 40000);
+  return conclude(bench);
+}
+
 bool test_halt(const Options& options, uint64_t seed) {
   SeqBench bench(options, "halt", seed);
   prepare(bench);
@@ -471,7 +558,20 @@ bool test_err_slip(const Options& options, uint64_t seed) {
 bool test_err_unexpected(const Options& options, uint64_t seed) {
   SeqBench bench(options, "err_unexpected", seed);
   FeedMap map = FeedMap::standard();
+  // Indexes out of range for their role on the two last feedlines
+  const uint16_t ancilla_fields[] = {1u << 9 | 144, 1u << 9 | 200, 1u << 9 | 511, 2u << 9 | 144, 2u << 9 | 300};
+  const uint16_t data_fields[] = {3u << 9 | 289, 3u << 9 | 300, 3u << 9 | 511};
+  for (int i = 0; i < 5; ++i) map.slot[78][i] = ancilla_fields[i];
+  for (int i = 0; i < 3; ++i) map.slot[79][i] = data_fields[i];
   prepare(bench, map);
+  // A beat on each, with the tag of the trigger just accepted
+  int last_tag = -1, last_kind = 0;
+  uint64_t last_trigger = 0;
+  bench.fabric.on_trigger = [&](int tag, int kind, uint64_t t) {
+    last_tag = tag;
+    last_kind = kind;
+    last_trigger = t;
+  };
   bench.fabric.faults.stale = 0.5;
   plan(bench, 0, 0, 6);
   Program program;
@@ -479,10 +579,13 @@ bool test_err_unexpected(const Options& options, uint64_t seed) {
   program.add(halt());
   // Beats the collector cannot place: a feedline past the last, an unused
   // feedline, a data slot in a syndrome readout and a tag never issued
-  bench.override_inputs = [&bench](SeqInputs& in) {
+  bench.override_inputs = [&](SeqInputs& in) {
     uint64_t t = bench.now();
     if (in.s_meas_tvalid) return;
-    if (t == 3000 || t == 3001) in.s_meas_tdata = 0x00500000u | 0x0301u | (bench.rng().next() & 0xff000000u);
+    if (last_tag >= 0 && t == last_trigger + 20) {
+      uint32_t feedline = last_kind == 2 ? 79 : 78, mask = last_kind == 2 ? 0x07 : 0x1f;
+      in.s_meas_tdata = static_cast<uint32_t>(last_tag) << 24 | feedline << 16 | mask << 8 | 0x15;
+    } else if (t == 3000 || t == 3001) in.s_meas_tdata = 0x00500000u | 0x0301u | (bench.rng().next() & 0xff000000u);
     else if (t == 3004) in.s_meas_tdata = 0x004e0000u | 0x0f0fu;
     else if (t == 3100) in.s_meas_tdata = 0x00240000u | 0xff00u;
     else if (t == 3200) in.s_meas_tdata = 0xee120000u | 0xff00u;
@@ -553,6 +656,82 @@ bool test_err_invalid(const Options& options, uint64_t seed) {
   program.add(halt());
   execute(bench, program, 2, 200000);
   expect_count(bench, seqreg::CNT_INVALID, "CNT_INVALID", is_nonzero, "nonzero");
+  return conclude(bench);
+}
+
+// Round deadlines with ROUND_TIMEOUT 0 and 1, which act as 2: every round
+// closes before its results arrive and is formed with fill values
+bool test_timeout_floor(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "timeout_floor", seed);
+  prepare(bench);
+  Program program;
+  program.experiment(1, 0, 3, 100, kPeriod);
+  program.add(halt());
+  bench.load_program(program);
+  for (uint32_t timeout : {0u, 1u}) {
+    if (bench.stopped()) break;
+    int index = plan(bench, 1, 0, 3);
+    bench.fabric.experiments()[index].disturbed = true;
+    bench.write(seqreg::ROUND_TIMEOUT, timeout);
+    bench.run_program(0);
+    bench.run_apb();
+    bench.finish_program(static_cast<int>(timeout) + 1, 30000);
+  }
+  expect_count(bench, seqreg::CNT_INCOMPLETE, "CNT_INCOMPLETE", [](uint32_t v) { return v == 8; }, "8, every round");
+  return conclude(bench);
+}
+
+// Segments with fewer data words than ten, not flagged, and with more,
+// flagged out of order
+bool test_frame_words(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "frame_words", seed);
+  prepare(bench);
+  bench.decoder_z.resize_segment(0, 0, 6);
+  bench.decoder_x.resize_segment(0, 1, 0);
+  bench.decoder_x.resize_segment(1, 0, 12);
+  Program program;
+  for (int e = 0; e < 2; ++e) {
+    plan(bench, e, 0, 2 * kD, 0.01, 0.01);
+    program.experiment(e, 0, 2 * kD, 100, kPeriod);
+  }
+  program.add(halt());
+  execute(bench, program, 2, 200000);
+  if (!bench.stopped() && bench.results().size() == 2) {
+    uint64_t first = bench.results()[0].word, second = bench.results()[1].word;
+    if (!seqreg::result_valid(first)) bench.fail("short segments marked the result invalid");
+    if (seqreg::result_valid(second) || !((second >> 24) & 1))
+      bench.fail("a segment with twelve data words is not an X-check order error");
+  }
+  return conclude(bench);
+}
+
+// A BRANCH on a QID past the last qubit waits until the abort
+bool test_branch_unknown(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "branch_unknown", seed);
+  prepare(bench);
+  int index = plan(bench, 0, 0, 1);
+  Program program;
+  program.add(start(100, 0, 0));
+  program.add(meas(0, false));
+  program.add_to(branch_bit(0, 700, 0, 0), "taken");
+  program.add(play(0, 0x3e0, 0, 0));
+  program.label("taken");
+  program.add(play(0, 0x3e1, 0, 0));
+  program.add(meas(kPeriod, true));
+  program.add(end());
+  program.add(halt());
+  bench.load_program(program);
+  bench.run_program(0);
+  bench.run_apb();
+  bench.run_cycles(4000);
+  bench.expect(seqreg::STATUS, seqreg::STATUS_RUNNING, seqreg::STATUS_RUNNING, "STATUS while the branch waits");
+  bench.abort();
+  bench.run_apb();
+  bench.fabric.experiments()[index].disturbed = true;
+  bench.fabric.abandon_experiment();
+  bench.finish_program(1, 20000);
+  for (const CommandRecord& command : bench.commands())
+    if ((command.word >> 62) == 0) bench.fail("a play of a path went out while the branch waited");
   return conclude(bench);
 }
 
@@ -651,7 +830,13 @@ bool test_pslverr(const Options& options, uint64_t seed) {
     bench.read(addr, nullptr, 1);
     bench.write(addr, 0xffffffffu, 1);
   }
-  bench.read(0x001, nullptr, -1);  // unaligned: the model decides
+  // Unaligned addresses, among them a run written to CTRL plus one
+  const uint32_t unaligned[] = {0x001, 0x00A, 0x00F, 0x042, 0x0B3, 0x16A, 0xFFF};
+  for (uint32_t addr : unaligned) bench.read(addr, nullptr, 1);
+  bench.write(0x009, seqreg::CTRL_RUN, 1);
+  bench.write(0x01E, 7, 1);
+  bench.write(0x0A2, 3, 1);
+  bench.write(0x08B, 0x12345678, 1);
   bench.write(seqreg::MAP_ADDR, 0);
   bench.run_apb();
 
@@ -683,6 +868,32 @@ bool test_pslverr(const Options& options, uint64_t seed) {
   bench.write(seqreg::PROG_ADDR, 0x300);
   bench.read(seqreg::PROG_RDATA_LO, nullptr, 0);
   bench.run_apb();
+
+  // Core halted while its experiment waits for the final readout: the
+  // program window answers and the map window refuses
+  bench.fabric.set_latency(800, 800);
+  plan(bench, 0, 0, 1);
+  Program late(0x380);
+  late.experiment(0, 0, 1, 10, 100);
+  late.add(halt());
+  bench.load_program(late);
+  bench.run_program(late.base());
+  bench.run_apb();
+  bench.run_cycles(300);
+  bench.expect(seqreg::STATUS, seqreg::STATUS_RUNNING | seqreg::STATUS_OPEN, seqreg::STATUS_OPEN,
+               "STATUS halted with the experiment open");
+  bench.write(seqreg::PROG_ADDR, 0x3f0);
+  bench.write(seqreg::PROG_WDATA_LO, 0x11111111);
+  bench.write(seqreg::PROG_WDATA_HI, 0x22222222, 0);
+  bench.write(seqreg::PROG_ADDR, 0x3f0);
+  bench.read(seqreg::PROG_RDATA_LO, nullptr, 0);
+  bench.read(seqreg::PROG_RDATA_HI, nullptr, 0);
+  bench.write(seqreg::MAP_ADDR, 6);
+  bench.write(seqreg::MAP_WDATA2, 0x1, 1);
+  bench.read(seqreg::MAP_RDATA0, nullptr, 1);
+  bench.read(seqreg::MAP_RDATA2, nullptr, 1);
+  bench.run_apb();
+  bench.finish_program(2, 30000);
   return conclude(bench);
 }
 
@@ -725,6 +936,45 @@ bool test_status_fields(const Options& options, uint64_t seed) {
   bench.read(seqreg::PEAK_FIFO, nullptr);
   bench.run_apb();
   bench.finish_program(1, 40000);
+  return conclude(bench);
+}
+
+// STATUS and the map window read in every cycle of short experiments, one
+// pass on even and one on odd cycles, across START, the close and the halt,
+// and STATUS across an abort and its closing entry
+bool test_status_edges(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "status_edges", seed);
+  prepare(bench);
+  bench.fabric.set_latency(200, 200);
+  Program program;
+  program.experiment(0, 0, 1, 30, 100);
+  program.add(halt());
+  uint32_t long_run = program.here();
+  program.experiment(1, 0, 8, 30, 100);
+  program.add(halt());
+  bench.load_program(program);
+  int results = 0;
+  const uint32_t watched[] = {seqreg::STATUS, seqreg::MAP_RDATA0};
+  for (int pass = 0; pass < 4 && !bench.stopped(); ++pass) {
+    plan(bench, 0, 0, 1);
+    bench.run_program(0);
+    bench.run_apb();
+    bench.run_cycles(pass & 1);
+    for (int k = 0; k < 600; ++k) bench.read(watched[pass >> 1], nullptr, -1);
+    bench.run_apb(4000);
+    bench.finish_program(++results, 20000);
+  }
+  for (int pass = 0; pass < 2 && !bench.stopped(); ++pass) {
+    plan(bench, 1, 0, 8);
+    bench.run_program(long_run);
+    bench.run_apb();
+    bench.run_cycles(400 + pass);
+    bench.abort();
+    for (int k = 0; k < 600; ++k) bench.read(seqreg::STATUS, nullptr);
+    bench.run_apb(4000);
+    bench.fabric.abandon_experiment();
+    bench.finish_program(++results, 20000);
+  }
   return conclude(bench);
 }
 
@@ -873,6 +1123,98 @@ bool test_syn_stall(const Options& options, uint64_t seed) {
   program.experiment(1, 1, kD, 100, 200);
   program.add(halt());
   execute(bench, program, 2, 200000);
+  return conclude(bench);
+}
+
+// A MEAS held for credit by a full round FIFO while the core runs ahead. The
+// X-check decoder takes nothing until the trigger of round 61 has gone out,
+// so the MEAS of round 63 waits for credit, and is released 200 cycles later,
+// well before that round's stamp.
+bool test_credit_fifo(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "credit_fifo", seed);
+  prepare(bench);
+  const int rounds = 72;
+  bench.fabric.set_latency(250, 250);
+  plan(bench, 0, 0, rounds, 0.005, 0.005);
+  bench.decoder_x.ready.hold_low(0, UINT64_MAX / 2);
+  int triggers = 0;
+  bool sampled = false;
+  uint32_t held_status = 0;
+  bench.fabric.on_trigger = [&](int, int, uint64_t t) {
+    if (++triggers != 62) return;
+    bench.decoder_x.ready.clear_holds();
+    bench.decoder_x.ready.hold_low(0, t + 200);
+    bench.at(t + 100, [&] {
+      bench.read(seqreg::STATUS, [&](uint32_t data, bool, uint64_t) {
+        held_status = data;
+        sampled = true;
+      });
+    });
+  };
+  Program program;
+  program.experiment(0, 0, rounds, 1500, kPeriod);
+  program.add(halt());
+  execute(bench, program, 1, 100000);
+  if (!bench.stopped()) {
+    int queued = (held_status >> 8) & 0x7f, fifo_x = (held_status >> 16) & 0x7f;
+    if (!sampled)
+      bench.fail("STATUS not sampled during the decoder stall");
+    else if (queued != 3 || fifo_x < 60)
+      bench.fail("during the stall the queue holds " + std::to_string(queued) + " commands (3 expected, the MEAS " +
+                 "held) and FIFO X " + std::to_string(fifo_x) + " rounds (60 or more expected)");
+  }
+  expect_count(bench, seqreg::CNT_SLIP, "CNT_SLIP", is_zero, "0");
+  expect_count(bench, seqreg::CNT_LATE, "CNT_LATE", is_zero, "0");
+  expect_count(bench, seqreg::CNT_INCOMPLETE, "CNT_INCOMPLETE", is_zero, "0");
+  return conclude(bench);
+}
+
+// Active reset: after each syndrome readout a CPLAY on every ancilla of that
+// round, issued where the ancilla read 1
+bool test_cplay_reset(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "cplay_reset", seed);
+  FeedMap map = FeedMap::standard();
+  prepare(bench, map);
+  const int rounds = 3, period = 600, first = 160;
+  bench.fabric.set_latency(100, 100);
+  plan(bench, 0, 0, rounds, 0.01, 0.01);
+  std::map<int, std::map<int, bool>> value;  // tag, QID
+  bench.fabric.on_beat = [&](uint32_t beat, uint64_t) {
+    int feedline = (beat >> 16) & 0x7f, tag = beat >> 24;
+    for (int i = 0; i < kFeedSlots; ++i)
+      if ((beat >> (8 + i)) & 1) value[tag][FeedMap::qid_of(map.slot[feedline][i])] = (beat >> i) & 1;
+  };
+  Program program;
+  program.add(start(100, 0, 0));
+  for (int r = 0; r < rounds; ++r) {
+    program.add(meas(0, false));
+    for (int i = 0; i < 2 * kStabs; ++i)
+      program.add(cplay(first + i, (kQidX + i) & 0x3ff, 0x40 + r, 0, kQidX + i, 0, 1));
+    program.add(wait(period));
+  }
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 100000);
+  if (!bench.stopped()) {
+    int issued = 0, ones = 0, wrong = 0;
+    for (const CommandRecord& command : bench.commands()) {
+      int wave = (command.word >> 44) & 0xff, target = (command.word >> 52) & 0x3ff;
+      if ((command.word >> 62) != 0 || wave < 0x40 || wave >= 0x40 + rounds) continue;
+      ++issued;
+      wrong += !value[wave - 0x40][target];
+    }
+    for (int r = 0; r < rounds; ++r)
+      for (int i = 0; i < 2 * kStabs; ++i) ones += value[r][kQidX + i];
+    if (issued != ones || wrong != 0)
+      bench.fail("active reset issued " + std::to_string(issued) + " plays, " + std::to_string(wrong) +
+                 " on an ancilla that read 0; " + std::to_string(ones) + " ancillas read 1");
+    else if (options.verbose)
+      bench.note(std::to_string(issued) + " of " + std::to_string(rounds * 2 * kStabs) + " resets issued");
+  }
+  expect_count(bench, seqreg::CNT_FEEDBACK, "CNT_FEEDBACK", is_zero, "0");
+  expect_count(bench, seqreg::CNT_LATE, "CNT_LATE", is_zero, "0");
+  expect_count(bench, seqreg::CNT_SLIP, "CNT_SLIP", is_zero, "0");
   return conclude(bench);
 }
 
@@ -1272,6 +1614,8 @@ void register_tests() {
   add("end", test_end);
   add("irq", test_irq);
   add("halt", test_halt);
+  add("counters", test_counters);
+  add("clear_race", test_clear_race);
   add("err_late", test_err_late);
   add("err_slip", test_err_slip);
   add("err_unexpected", test_err_unexpected);
@@ -1279,9 +1623,13 @@ void register_tests() {
   add("err_incomplete", test_err_incomplete);
   add("err_order", test_err_order);
   add("err_invalid", test_err_invalid);
+  add("timeout_floor", test_timeout_floor);
+  add("frame_words", test_frame_words);
+  add("branch_unknown", test_branch_unknown);
   add("prog_errors", test_prog_errors);
   add("pslverr", test_pslverr);
   add("status_fields", test_status_fields);
+  add("status_edges", test_status_edges);
   add("abort", test_abort);
   add("noise_z_reset", test_noise_z_reset);
   add("noise_z_noreset", test_noise_z_noreset);
@@ -1292,6 +1640,8 @@ void register_tests() {
   add("cmd_stall", test_cmd_stall);
   add("result_stall", test_result_stall);
   add("syn_stall", test_syn_stall);
+  add("credit_fifo", test_credit_fifo);
+  add("cplay_reset", test_cplay_reset);
   add("tag_lap", test_tag_lap);
   add("reset_mid_experiment", test_reset_mid_experiment);
   add("first_cycle", test_first_cycle);
