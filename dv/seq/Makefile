@@ -2,6 +2,7 @@
 # Makefile : sequencer top-level testbench
 # ============================================================================
 SEQ_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+DV_DIR  := $(abspath $(SEQ_DIR)/..)
 ROOT    := $(abspath $(SEQ_DIR)/../..)
 BUILD   ?= $(ROOT)/build/seq
 SHELL   := /bin/bash
@@ -21,15 +22,23 @@ VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial
              --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)"
 RUN_FLAGS := +verilator+rand+reset+2
 
-TEST ?= all
-SEED ?=
+TEST  ?= all
+SEED  ?=
+SEEDS ?= 1 2 3 4 5
 SEED_ARG = $(if $(SEED),+seed=$(SEED))
 EXTRA ?=
+
+# Tests that fail for a shown fault of the RTL or the specification, one a
+# line with the reason; they run and report, but do not fail the target
+KNOWN   := $(SEQ_DIR)/known_failures.txt
+SUMMARY := $(SEQ_DIR)/summary.sh
 
 # ----------------------------------------------------------------------------
 # Sources
 # ----------------------------------------------------------------------------
-# Until the file list exists, the sequencer's files are listed by pattern
+# Verilator runs in ROOT, so the file list's rtl/ paths resolve there. A
+# copy of the RTL builds with ROOT=<copy> BUILD=<copy>/dv, and the testbench
+# and models are still taken from beside this file.
 RTL_LIST     := $(ROOT)/rtl/cq_sequencer.f
 RTL_FALLBACK := rtl/cq_ram_1rw.v rtl/cq_ram_1r1w.v \
                 $(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/cq_seq_*.v))) rtl/cq_sequencer.v
@@ -43,12 +52,12 @@ CHECKERS      = $(sort $(wildcard $(SEQ_DIR)/checkers/*.sv))
 
 SEQ_MODEL_SRCS = $(filter-out %_test.cpp %_main.cpp,$(wildcard $(SEQ_DIR)/model/*.cpp))
 SEQ_MODEL_HDRS = $(wildcard $(SEQ_DIR)/model/*.h)
-DEC_MODEL_SRCS := $(ROOT)/dv/model/cq_geometry.cpp $(ROOT)/dv/model/cq_window.cpp $(ROOT)/dv/model/cq_stream.cpp
-DEC_MODEL_HDRS := $(ROOT)/dv/model/cq_model.h
+DEC_MODEL_SRCS := $(DV_DIR)/model/cq_geometry.cpp $(DV_DIR)/model/cq_window.cpp $(DV_DIR)/model/cq_stream.cpp
+DEC_MODEL_HDRS := $(DV_DIR)/model/cq_model.h
 TB_SRCS       := $(addprefix $(SEQ_DIR)/tb/,seq_agents.cpp seq_bench.cpp seq_devices.cpp seq_tests.cpp)
 TB_HDRS       := $(wildcard $(SEQ_DIR)/tb/*.h)
 
-CXX_INCLUDES  := -I$(SEQ_DIR)/tb -I$(SEQ_DIR)/model -I$(ROOT)/dv/model
+CXX_INCLUDES  := -I$(SEQ_DIR)/tb -I$(SEQ_DIR)/model -I$(DV_DIR)/model
 
 RTL_BIN   := $(BUILD)/rtl/Vcq_sequencer
 SIM_BIN   := $(BUILD)/sim/Vcq_sequencer
@@ -82,17 +91,38 @@ $(MODEL_BIN): $(TB_SRCS) $(TB_HDRS) $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MO
 # ----------------------------------------------------------------------------
 # Entry points
 # ----------------------------------------------------------------------------
-.PHONY: build build-model build-sim test test-model test-sim list clean
+.PHONY: build build-model build-sim test test-seeds test-known test-model test-sim list clean
 
 build: $(RTL_BIN)
 build-model: $(MODEL_BIN)
 build-sim: $(SIM_BIN)
 
-# One build, then every test (or TEST=name SEED=n); the log keeps the exit code
+# One build, then every test (or TEST=name SEED=n). The log keeps the exit
+# code, and the summary ends with the "N passed, N failed" line.
 test: $(RTL_BIN)
 	@mkdir -p $(BUILD)/logs
-	@cd $(BUILD)/logs && $(RTL_BIN) $(RUN_FLAGS) +test=$(TEST) $(SEED_ARG) $(EXTRA) 2>&1 | tee $(BUILD)/logs/$(TEST).log; \
-	  exit $${PIPESTATUS[0]}
+	@cd $(BUILD)/logs && $(RTL_BIN) $(RUN_FLAGS) +test=$(TEST) $(SEED_ARG) $(EXTRA) > $(BUILD)/logs/$(TEST).log 2>&1; \
+	  echo "exit $$?" >> $(BUILD)/logs/$(TEST).log
+	@$(SUMMARY) $(KNOWN) $(BUILD)/logs/$(TEST).log
+
+# Every test once per seed of SEEDS
+test-seeds: $(RTL_BIN)
+	@mkdir -p $(BUILD)/logs
+	@for seed in $(SEEDS); do \
+	  log=$(BUILD)/logs/$(TEST)_seed$$seed.log; \
+	  (cd $(BUILD)/logs && $(RTL_BIN) $(RUN_FLAGS) +test=$(TEST) +seed=$$seed $(EXTRA) > $$log 2>&1; \
+	   echo "exit $$?" >> $$log); \
+	done
+	@$(SUMMARY) $(KNOWN) $(foreach seed,$(SEEDS),$(BUILD)/logs/$(TEST)_seed$(seed).log)
+
+# The listed known failures alone, each expected to fail still
+test-known: $(RTL_BIN)
+	@mkdir -p $(BUILD)/logs
+	@tests=$$(grep -v '^#' $(KNOWN) | awk 'NF {print $$1}' | paste -sd, -); \
+	if [ -z "$$tests" ]; then echo "no known failures listed"; echo "0 passed, 0 failed"; exit 0; fi; \
+	cd $(BUILD)/logs && $(RTL_BIN) $(RUN_FLAGS) +test=$$tests $(EXTRA) > $(BUILD)/logs/known.log 2>&1; \
+	  echo "exit $$?" >> $(BUILD)/logs/known.log
+	@$(SUMMARY) $(KNOWN) $(BUILD)/logs/known.log
 
 test-sim: $(SIM_BIN)
 	@mkdir -p $(BUILD)/logs

@@ -1,0 +1,65 @@
+#!/bin/sh
+# ============================================================================
+# summary.sh : sequencer test totals with known failures
+# ============================================================================
+# Usage: summary.sh KNOWN_LIST LOG...
+# A FAIL line of a test in the known list is reported as KNOWN and does not
+# count as a failure. A log whose program crashed, or lacks its closing line,
+# adds one failure, as does a nonzero exit with no FAIL line to explain it.
+
+known_list=$1
+shift
+if [ ! -f "$known_list" ]; then
+  echo "FAIL known list $known_list missing"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+is_known() {
+  grep -v '^#' "$known_list" | awk -v name="$1" '$1 == name { found = 1 } END { exit !found }'
+}
+
+passed=0
+failed=0
+known=0
+for log in "$@"; do
+  name=$(basename "$log" .log)
+  if [ ! -f "$log" ]; then
+    echo "FAIL $name: no log"
+    failed=$((failed + 1))
+    continue
+  fi
+  passed=$((passed + $(grep -c '^PASS ' "$log")))
+  unknown=0
+  for test in $(awk '/^FAIL / {print $2}' "$log"); do
+    line=$(grep "^FAIL $test " "$log" | head -1)
+    if is_known "$test"; then
+      reason=$(grep -v '^#' "$known_list" | awk -v name="$test" '$1 == name { $1 = ""; sub(/^ +/, ""); print; exit }')
+      echo "KNOWN $name: ${line#FAIL } : $reason"
+      known=$((known + 1))
+    else
+      echo "$name: $line"
+      grep -E "^  (MISMATCH test $test |$test seed)" "$log" | head -3 | sed "s/^/$name:/"
+      unknown=$((unknown + 1))
+    fi
+  done
+  failed=$((failed + unknown))
+  if ! grep -Eq '^[0-9]+ passed, [0-9]+ failed$' "$log"; then
+    echo "FAIL $name: no closing line, the run ended with: $(grep -v '^exit ' "$log" | tail -1)"
+    failed=$((failed + 1))
+  elif ! grep -q '^exit ' "$log"; then
+    echo "FAIL $name: no exit code"
+    failed=$((failed + 1))
+  elif [ "$unknown" -eq 0 ] && [ "$(grep -c '^FAIL ' "$log")" -eq 0 ] && ! grep -q '^exit 0$' "$log"; then
+    echo "FAIL $name: $(grep '^exit ' "$log")"
+    failed=$((failed + 1))
+  fi
+done
+for test in $(grep -v '^#' "$known_list" | awk 'NF {print $1}'); do
+  if cat "$@" 2>/dev/null | grep -q "^PASS $test "; then
+    echo "NOTE $test is listed as a known failure but passed"
+  fi
+done
+[ "$known" -gt 0 ] && echo "known failures, not counted: $known"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
