@@ -275,3 +275,312 @@ measured cycles against the budget, and the test ``budget`` (run
 A cover point that no test can reach is listed with its reason in
 ``dv/coverage/cover_reasons.tsv``, and ``make coverage`` reports it as not
 hit with that reason.
+
+4 Sequencer
+===========
+
+4.1 Verification approach
+-------------------------
+
+The top-level testbench of ``cq_sequencer`` in ``dv/seq`` runs the RTL in
+lockstep with the cycle-level model in ``dv/seq/model``, which is written
+from the Sequencer Specification. Both see the same inputs in every cycle,
+and every output port is compared in every cycle, with two exceptions set by
+the Sequencer Interface Specification, section 5.1. A read of ERRORS, of a
+counter or of PEAK_FIFO, and ``irq``, are compared only once the model has
+held the value for six cycles, because the block may show an event up to six
+cycles after it. The closing reads of every test, taken with the block idle,
+compare every register, counter, ERRORS bit and snapshot word exactly.
+
+The agents are a readout fabric, two decoder stand-ins, an APB master and a
+ready generator per output stream. The fabric answers each trigger after 200
+to 800 cycles with the results of a noisy surface-code experiment, in
+shuffled feedline order, and can leave out, repeat or add stale beats. Each
+decoder stand-in decodes the rounds it receives with the decoder model and
+returns segments of ten data words and a status word. Beyond the model, the
+testbench checks every round of an undisturbed experiment against the
+injected noise, with round 0 of the type opposite the basis XORed out, and
+checks the raw and corrected logical of each valid result against a decode
+of the injected error. The bound checkers in ``dv/seq/checkers`` run in
+every build.
+
+The make targets of the testbench are listed in the following table. Each
+run ends with the line ``N passed, N failed`` and exits non-zero on a
+failure.
+
+==================================== =========================================
+Target                               Runs
+==================================== =========================================
+``make -C dv/seq test``              every test once at its own seed, or
+                                     ``TEST=name SEED=n``
+``make -C dv/seq test-seeds``        every test at each seed of ``SEEDS``
+                                     (default 1 to 5)
+``make -C dv/seq test-known``        the known failures of section 4.4 alone
+``make -C dv/seq test-model``        the agents against the model alone
+``make -C dv/seq test-sim``          the testbench built by the simulator
+``make -C dv/seq/model model-test``  directed programs against the model
+                                     alone
+==================================== =========================================
+
+The RTL build is placed at ``build/seq/rtl/Vcq_sequencer``. Verilator runs
+from the repository root, so a copy of ``rtl/`` builds with
+``ROOT=<copy> BUILD=<copy>/dv``, and its binary is placed at
+``<copy>/dv/rtl/Vcq_sequencer``. The option ``+keep_going=N`` reports up to
+``N`` further mismatches before a test stops, and ``+trace`` prints the
+model's events.
+
+4.2 Tests
+---------
+
+The tests and what each one drives and checks are given in the following
+table. Unless stated otherwise, a test uses the standard feedline map,
+ROUND_TIMEOUT 1000, every IRQ_ENABLE bit set and a period of 400 cycles per
+round, and checks every port against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``nop``
+     - NOPs around and inside an experiment, one with every field set
+     - fields ignored, result of the experiment
+   * - ``start``
+     - five experiments with leads 0, 1, 37, 1,500 and 65,535, both bases
+       and modes, 0 to 2 syndrome rounds
+     - PT from the lead, rounds and results
+   * - ``play``
+     - 41 plays with random fields and offsets, one outside an experiment
+     - command words and release cycles
+   * - ``cplay_true``, ``cplay_false``
+     - CPLAYs on round-0 ancillas after their results, with the matching
+       and the opposite polarity
+     - four plays issued, or none and CNT_COND_FALSE counted
+   * - ``cplay_unknown``
+     - CPLAYs released before their results, then CPLAYs on QIDs 577, 600
+       and 1,023 after the readout
+     - no play issued, CNT_FEEDBACK counted
+   * - ``meas``
+     - MEAS with random offsets, targets, waveforms and parameters in three
+       experiments
+     - trigger words, tags and rounds
+   * - ``wait``, ``retime``
+     - WAIT of 0, 1, 123 and 5,000 cycles, RETIME ahead of and behind the
+       queued commands
+     - stamps and late counts
+   * - ``loop_nested``
+     - two nested loops and a loop of one iteration
+     - round count and release cycles
+   * - ``branch_always``
+     - a BRANCH over an illegal word, and inside a loop
+     - path taken, loop kept open
+   * - ``branch_bit``
+     - BRANCH on a round-0 ancilla, taken and not taken, back-references 0
+       and 1
+     - plays of each path
+   * - ``branch_logical``
+     - BRANCH on the logical of each type, whole experiment and one segment,
+       both polarities, at ``p = q = 1%``
+     - path against the model's frames
+   * - ``branch_unknown``
+     - BRANCH on QID 700, then an abort
+     - the core waits, no play of either path
+   * - ``end``, ``halt``
+     - experiments of 0 to 2 syndrome rounds with a play after END, a HALT
+       and a run from the next address
+     - results, PC and STATUS
+   * - ``irq``
+     - an IRQ instruction with only IRQ_ENABLE bit 9 set, then its clear
+     - ERRORS bit 9 and ``irq`` set and cleared
+   * - ``counters``
+     - a late command each round, CNT_CLEAR and an ERRORS clear in mid-run
+       and again when idle, TIME_LO and TIME_HI
+     - counts after each clear, PEAK_FIFO cleared
+   * - ``clear_race``
+     - CNT_CLEAR, then an ERRORS clear of LATE, from three cycles before to
+       seven after a late command, one offset per round
+     - CNT_LATE, ERRORS and ``irq`` against the event-cycle rules
+   * - ``err_late``
+     - two plays with one stamp, a late trigger and a held command port
+     - CNT_LATE, ERRORS LATE, timing flag
+   * - ``err_slip``
+     - eight MEAS 20 cycles apart with a readout latency of 800
+     - CNT_SLIP, slip cycles and the late triggers after them
+   * - ``err_unexpected``
+     - stale beats, a feedline past the last, an unused feedline, a data
+       slot in a syndrome readout, a tag never issued, and ancilla indexes
+       144 to 511 and data indexes 289 to 511 in an open slot
+     - CNT_UNEXPECTED
+   * - ``err_duplicate``
+     - a repeated beat in every readout
+     - CNT_DUPLICATE
+   * - ``err_incomplete``
+     - one result left out of half the readouts, both modes
+     - fill values, CNT_INCOMPLETE, readout flag
+   * - ``timeout_floor``
+     - ROUND_TIMEOUT 0 and 1
+     - every round closed two cycles after its trigger and filled
+   * - ``err_order``, ``err_invalid``
+     - a segment index off by five, and invalid segments, in each type
+     - CNT_ORDER, CNT_INVALID, order and invalid flags of the result
+   * - ``frame_words``
+     - segments of six and of no data words, and one of twelve
+     - short segments not flagged, the long one an order error, snapshots
+   * - ``prog_errors``
+     - the twelve faults of section 2.2 of the specification, each in its
+       own run
+     - PROG_ERROR cause, STATUS halt, ERRORS PROGRAM, the open experiment
+       closed as aborted
+   * - ``pslverr``
+     - every refused access of the Interface Specification, section 5.2,
+       idle, running, and halted with the final readout pending, 15
+       unmapped and 11 unaligned addresses, a read-only write
+     - ``pslverr`` of each access, RAM contents unchanged, window reads
+   * - ``status_fields``
+     - commands waiting for their stamps, a command held on the port,
+       rounds held by stalled decoders
+     - queue and FIFO fields of STATUS, PEAK_FIFO
+   * - ``status_edges``
+     - STATUS and MAP_RDATA0 read in every cycle across START, close and
+       halt, and STATUS across an abort
+     - running, busy, open and the map refusal in each cycle
+   * - ``abort``
+     - an abort at a random cycle of a 30-round experiment, a second run,
+       an abort with nothing running
+     - discarded commands and slots, closing round, aborted result
+   * - ``noise_z_reset``, ``noise_z_noreset``, ``noise_x_reset``,
+       ``noise_x_noreset``
+     - two experiments of 51 and 22 rounds at ``p = q = 1%`` in each basis
+       and ancilla mode
+     - rounds against the noise, logicals, no late, slip or fill
+   * - ``short_experiment``
+     - experiments of five rounds and one round
+     - rounds and results shorter than one segment
+   * - ``back_to_back``
+     - six experiments of 1 to 21 rounds with a lead of 20, random bases
+       and modes, shuffled map
+     - rounds, results and experiment order
+   * - ``cmd_stall``, ``result_stall``
+     - bursty ``m_cmd_tready`` and ``m_result_tready``
+     - late counts, results held and in order
+   * - ``syn_stall``
+     - bursty and random ``m_syn_*_tready`` at two rounds per 400 cycles
+     - rounds without loss
+   * - ``credit_fifo``
+     - the X-check decoder stalled until round 63's MEAS has waited for
+       credit, then released 600 cycles before its stamp
+     - queue and FIFO X fields during the stall, no slip, no late command
+   * - ``cplay_reset``
+     - after each of three syndrome readouts a CPLAY on every ancilla of
+       that round, 864 in all
+     - a play exactly where the ancilla read 1, no feedback drop, no late
+       command
+   * - ``tag_lap``
+     - three experiments of 95 rounds, 288 tags, latency 200 to 500
+     - tags reused, rounds and results
+   * - ``reset_mid_experiment``
+     - reset at a random cycle of a run, then a new program
+     - reset outputs, RAMs kept, the next run
+   * - ``first_cycle``
+     - a transfer on every input port and an APB access in the first cycle
+       after reset
+     - readies high, TIME_LO 0, beat checked against the empty slots
+   * - ``sr01``
+     - a slip and a held command port each longer than the timeout less
+       the latency, latency 800
+     - slip cycles above 200, no fill
+   * - ``sr02``
+     - 17 experiments of 16 rounds with CPLAYs and BRANCHes on results that
+       come after their release, from reset and across a tag lap
+     - 561 feedback drops, none false
+   * - ``sr03``
+     - ten short experiments, X-check frames held back three experiments,
+       results held for 14,000 cycles
+     - results in experiment order
+   * - ``sr04``
+     - five experiments with a lead of 5 while the core is 20,000 cycles
+       ahead
+     - no late command, no slip
+   * - ``sr05``
+     - both bases and modes at ``p = q = 1%``
+     - round 0 of the type opposite the basis free of defects
+   * - ``lat_cond``, ``lat_branch``, ``lat_round``, ``lat_result``
+     - the latency targets of section 4.3
+     - the figures against their targets
+
+4.3 Latency targets
+-------------------
+
+The latency targets of the Sequencer Specification, section 10, are
+measured at the ports by the tests in the following table. Each figure is
+the worst case over the test's trials, and is the same at the test's own
+seed and at seeds 1 to 10 (``make -C dv/seq test`` and
+``make -C dv/seq test-seeds SEEDS="1 2 3 4 5 6 7 8 9 10"``).
+
+=================== =============================== ========== ==============
+Target              Required                        Measured   Test
+=================== =============================== ========== ==============
+Conditional command beat at ``t`` conditions a      ``t + 6``  ``lat_cond``
+                    command released at ``t + 8``
+Branch on a result  taken path released by          ``t + 11`` ``lat_branch``
+                    ``t + 16``
+Round formation     both ``m_syn_*_tvalid`` by      ``t + 6``  ``lat_round``
+                    ``t + 8``
+Result              ``m_result_tvalid`` by          ``t + 4``  ``lat_result``
+                    ``t + 16``
+=================== =============================== ========== ==============
+
+``lat_cond`` stamps 24 CPLAYs at swept distances from the beat of their
+qubit, which goes first in its readout. The earliest one issued came at
+``t + 6`` and the latest one dropped at ``t + 5``. ``lat_branch`` takes 8
+branches, ``lat_round`` 22 rounds and ``lat_result`` 4 experiments.
+
+4.4 Known failures
+------------------
+
+A test that fails for a shown fault of the RTL or of the specification
+stays in the suite and is listed in ``dv/seq/known_failures.txt`` with its
+reason. ``make -C dv/seq test`` reports it as known and does not fail on
+it. The known failures are listed in the following table.
+
+================ ==========================================================
+Test             Failure
+================ ==========================================================
+``status_edges`` STATUS open and busy read 1, and MAP_RDATA reads and
+                 MAP_WDATA2 writes are refused, in the cycle after the one
+                 in which the closing round is formed. The Interface
+                 Specification, section 5.2, ends the experiment in that
+                 cycle, and section 8.1 of the specification holds busy
+                 until it.
+``clear_race``   A CNT_CLEAR write in the cycle of a late command counts
+                 it, although section 5.1 of the Interface Specification
+                 says such an event is not counted. An ERRORS clear in
+                 that cycle clears LATE and ``irq`` for one cycle,
+                 although section 5.4 leaves the bit set. An ERRORS clear
+                 one cycle after the event leaves LATE set.
+================ ==========================================================
+
+The first fault also fails other tests at some seeds, when a STATUS poll
+lands in the cycle after a closing round is formed. At seeds 1 to 10 it
+failed ``loop_nested`` and ``end`` (seed 2), ``sr03`` (seed 3),
+``pslverr`` (seed 8), and ``err_unexpected`` and ``err_duplicate``
+(seed 9).
+
+4.5 Not covered
+---------------
+
+The following are not covered by this testbench:
+
+- the Stream, Burst, and Clock and RAM targets of the specification,
+  section 10, which are not measured here;
+- line, branch or cover-point coverage of the sequencer, which is not
+  collected;
+- ``NUM_FEEDLINES`` other than 80, and a program that runs past address
+  1,023;
+- counter wrap at 32 bits, PT wrap at 48 bits and TIME_HI above zero;
+- the START stall at four experiments started and not joined, which has
+  no directed test;
+- the simulator build (``make -C dv/seq test-sim``), which was not run on
+  the current testbench.
