@@ -82,11 +82,12 @@ build-pair: $(PAIR_BIN)
 # ----------------------------------------------------------------------------
 # A run is named BUILD_TEST, with .sN for seed N. Each writes its log and
 # never stops make, so every run ends and the summary decides.
-CASES        := short_z short_x frame_delay result_hold abort active_reset feed_forward
+CASES        := short_z short_x frame_delay result_hold abort abort_sweep active_reset feed_forward soak
 STREAM_RUNS  := top_stream_z top_stream_x
 BURST_RUNS   := top_burst_z top_burst_x
 CASE_RUNS    := $(addprefix top_,$(CASES))
 PAIR_RUNS    := $(addprefix pair_,$(CASES) stream_z stream_x burst_z burst_x)
+SOAK_RUNS    := $(foreach s,2 3 4 5 6 7 8 9,top_soak.s$(s) top_abort_sweep.s$(s))
 
 run_base = $(firstword $(subst ., ,$(1)))
 run_seed = $(patsubst s%,%,$(word 2,$(subst ., ,$(1))))
@@ -108,14 +109,14 @@ run-$(1): $(BUILD)/logs/$(1).log
 	@$(ROOT)/dv/summary.sh $$<
 endef
 
-$(foreach r,$(STREAM_RUNS) $(BURST_RUNS) $(CASE_RUNS) $(PAIR_RUNS),$(eval $(call run_rule,$(r))))
+$(foreach r,$(STREAM_RUNS) $(BURST_RUNS) $(CASE_RUNS) $(PAIR_RUNS) $(SOAK_RUNS),$(eval $(call run_rule,$(r))))
 
 FORCE:
 
 # ----------------------------------------------------------------------------
 # Entry points
 # ----------------------------------------------------------------------------
-.PHONY: test perf-seq-stream perf-seq-burst test-pair clean
+.PHONY: test perf-seq-stream perf-seq-burst test-pair soak clean
 
 test: $(foreach r,$(CASE_RUNS),$(BUILD)/logs/$(r).log)
 	@$(ROOT)/dv/summary.sh $^
@@ -124,6 +125,10 @@ perf-seq-stream: $(foreach r,$(STREAM_RUNS),$(BUILD)/logs/$(r).log)
 	@$(ROOT)/dv/summary.sh $^
 
 perf-seq-burst: $(foreach r,$(BURST_RUNS),$(BUILD)/logs/$(r).log)
+	@$(ROOT)/dv/summary.sh $^
+
+# Further seeds of the random cases, longer than the per-landing set
+soak: $(foreach r,$(SOAK_RUNS),$(BUILD)/logs/$(r).log)
 	@$(ROOT)/dv/summary.sh $^
 
 test-pair: $(foreach r,$(PAIR_RUNS),$(BUILD)/logs/$(r).log)

@@ -319,7 +319,7 @@ void Bench::reset(int cycles) {
 // ============================================================================
 void Bench::drive(Wires& wires) {
   wires.rst_n = true;
-  wires.cmd_ready = true;
+  wires.cmd_ready = cmd_ready;
   fabric.drive(wires, since_reset_);
   bool result_low = since_reset_ >= result_low_from && since_reset_ < result_low_until;
   wires.result_ready = result_ready && !result_low;
@@ -514,7 +514,9 @@ bool Bench::run_until(const std::function<bool()>& done, uint64_t limit) {
 // ============================================================================
 // Lockstep comparison with the sequencer model
 // ============================================================================
-void Bench::compare_model(const Wires& w, const cqseq::Outputs& out) {
+void Bench::compare_model(const Wires& w, const cqseq::Outputs& model_out) {
+  cqseq::Outputs out = model_out;
+  if (options_.selfcheck && out.cmd_tvalid && commands_seen_ == 1) out.cmd_tdata ^= 1u;
   auto mismatch = [&](const char* port, unsigned long long expected, unsigned long long got) {
     ++model_mismatches_;
     fail("cycle %llu: %s: model 0x%llx, RTL 0x%llx", (unsigned long long)since_reset_, port, expected, got);

@@ -146,6 +146,7 @@ class Fabric {
   void drive(Wires& wires, uint64_t now);
   void observe(const Wires& wires);
   void abandon();  // the current experiment gets no final trigger
+  void set_current(int experiment) { current_ = experiment; }
   bool idle() const { return readouts_.empty() && !presenting_; }
   int current() const { return current_; }
   uint64_t beats() const { return beats_; }
@@ -209,6 +210,7 @@ class Bench {
   const cq::Geometry& geometry(int type) const { return type == kTypeZ ? geo_z_ : geo_x_; }
 
   // Stimulus controls
+  bool cmd_ready = true;
   bool result_ready = true;
   bool hold[2] = {false, false};
   uint64_t result_low_from = 0, result_low_until = 0;   // cycles since reset

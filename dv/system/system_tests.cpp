@@ -117,6 +117,17 @@ bool verdict(Bench& bench, const SeqCounters& c, int expected_results, bool want
   if (c.unexpected || c.duplicate || c.incomplete || c.order)
     bench.fail("counters: unexpected %u, duplicate %u, incomplete %u, order %u", c.unexpected, c.duplicate,
                c.incomplete, c.order);
+  bool timing = false, readout = false;
+  for (const ResultSeen& result : bench.results()) {
+    timing |= (result.word >> 21) & 1u;
+    readout |= (result.word >> 22) & 1u;
+  }
+  if (timing && c.late == 0 && c.slip == 0) bench.fail("a result has the timing flag with no late command or slip");
+  if (readout && c.incomplete == 0) bench.fail("a result has the readout flag with no incomplete round");
+  for (int t = 0; t < 2; ++t)
+    if (c.stall[t] != bench.log(t).stall_cycles)
+      bench.fail("CNT_STALL of the %s decoder %u, but s_syn was held in %llu cycles", t ? "X-check" : "Z-check",
+                 c.stall[t], (unsigned long long)bench.log(t).stall_cycles);
   for (int t = 0; t < 2; ++t)
     if (c.dec_errors[t] & ~decoder_errors_allowed) bench.fail("ERRORS of the %s decoder 0x%x", t ? "X-check" : "Z-check", c.dec_errors[t]);
   if (want_no_failure_logical && bench.logical_failures())
@@ -549,6 +560,126 @@ bool test_feed_forward(const Options& options, std::string& summary) {
 }
 
 // ============================================================================
+// Aborts at many points of an experiment
+// ============================================================================
+// Each attempt runs the same experiment and aborts it after a delay from the
+// run write, from before its START to after its END. The next attempt and a
+// last whole run must decode bit-exact.
+bool test_abort_sweep(const Options& options, std::string& summary) {
+  uint64_t seed = seed_of(options, 91);
+  Bench bench(options, seed);
+  Run run(bench);
+  const int rounds = 8;
+  const int delays[] = {-1, 1, 6, 40, 450, 900, 1500, 2100, 2700, 3300, 3600, 3700, 3900, 4300};
+  const int attempts = sizeof(delays) / sizeof(delays[0]);
+  for (int e = 0; e < attempts + 1; ++e) bench.plan.push_back(plan_noisy(0, 1, rounds, 0.01, 0.01, seed * 100 + e));
+
+  seqasm::Program program;
+  add_experiment(program, 0, 1, rounds, kPeriod);
+  program.add(seqasm::halt());
+  run.setup(program);
+
+  uint32_t started = 0;
+  auto wait_idle = [&]() {
+    return bench.run_until([&] {
+      if (bench.now() % 64 != 0) return false;
+      uint32_t status = bench.read_now(APB_SEQ, cqseq::REG_STATUS);
+      if (status & 3u) return false;
+      started = bench.read_now(APB_SEQ, cqseq::REG_EXPERIMENTS);
+      return bench.results().size() >= started && bench.streams_idle();
+    }, 200000);
+  };
+  std::string outcome;
+  for (int a = 0; a < attempts && bench.failures() == 0; ++a) {
+    // A delay of -1 puts the abort in the access right after the run write
+    bench.write(APB_SEQ, cqseq::REG_START_PC, 0);
+    bench.write(APB_SEQ, cqseq::REG_CTRL, 1);
+    if (delays[a] >= 0) bench.settle();
+    for (int c = 0; c < delays[a]; ++c) bench.step();
+    bench.write(APB_SEQ, cqseq::REG_CTRL, 2);
+    bench.settle();
+    wait_idle();
+    for (uint32_t e = 0; e < started && e < bench.plan.size(); ++e)
+      if (!bench.plan[e].final_answered) bench.plan[e].abandoned = true;
+    bench.fabric.set_current(static_cast<int>(started));
+    char text[32];
+    std::snprintf(text, sizeof(text), " %d:%u", delays[a], started);
+    outcome += text;
+  }
+  bench.start_run(0);
+  run.wait_results(started + 1, 200000);
+  SeqCounters c = read_counters(bench);
+  print_counters("abort_sweep", c);
+  int aborted = 0;
+  for (const ResultSeen& result : bench.results()) aborted += (result.word >> 19) & 1u;
+  bool pass = verdict(bench, c, static_cast<int>(started) + 1, true, summary);
+  std::printf("  abort_sweep: delay:experiments started after each abort%s; %zu results, %d aborted, the last whole\n",
+              outcome.c_str(), bench.results().size(), aborted);
+  return pass;
+}
+
+// ============================================================================
+// Random traffic with backpressure on every stream
+// ============================================================================
+bool test_soak(const Options& options, std::string& summary) {
+  uint64_t seed = seed_of(options, 101);
+  Bench bench(options, seed);
+  Run run(bench);
+  cq::Rng rng(seed * 7 + 3);
+  int count = 24;
+  const uint32_t periods[] = {400, 400, 250, 180};
+  uint32_t period = periods[rng.below(4)];
+  seqasm::Program program;
+  for (int e = 0; e < count; ++e) {
+    int basis = rng.below(2), mode = rng.below(2);
+    int rounds = rng.chance(0.6) ? rng.below(kD) : rng.below(3 * kD);
+    bench.plan.push_back(plan_noisy(basis, mode, rounds, 0.01, 0.01, seed * 100 + e));
+    add_experiment(program, basis, mode, rounds, period);
+  }
+  program.add(seqasm::halt());
+  bench.fabric.latency_low = 100 + rng.below(200);
+  bench.fabric.latency_high = bench.fabric.latency_low + rng.below(700);
+  run.setup(program);
+
+  // Levels held for random spans
+  struct Level {
+    bool value = true;
+    int left = 0;
+  };
+  Level result, hold[2], command;
+  bench.on_cycle = [&](const Wires&, uint64_t) {
+    if (--result.left <= 0) {
+      result.value = rng.chance(0.6);
+      result.left = 1 + rng.below(result.value ? 3000 : 6000);
+    }
+    for (int t = 0; t < 2; ++t)
+      if (--hold[t].left <= 0) {
+        hold[t].value = rng.chance(0.3);
+        hold[t].left = 1 + rng.below(hold[t].value ? 5000 : 3000);
+      }
+    if (--command.left <= 0) {
+      command.value = !rng.chance(0.3);
+      command.left = command.value ? 1 + rng.below(1500) : 1 + rng.below(60);
+    }
+    bench.result_ready = result.value;
+    bench.hold[kTypeZ] = hold[kTypeZ].value;
+    bench.hold[kTypeX] = hold[kTypeX].value;
+    bench.cmd_ready = command.value;
+  };
+  bench.start_run(0);
+  run.wait_results(count, 4000000);
+  bench.on_cycle = nullptr;
+  bench.result_ready = true;
+  bench.hold[0] = bench.hold[1] = false;
+  bench.cmd_ready = true;
+  SeqCounters c = read_counters(bench);
+  print_counters("soak", c);
+  std::printf("  soak: rounds every %u cycles, fabric latency %d to %d cycles, %llu cycles\n", period,
+              bench.fabric.latency_low, bench.fabric.latency_high, (unsigned long long)bench.now());
+  return verdict(bench, c, count, true, summary);
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 using TestFn = std::function<bool(const Options&, std::string&)>;
@@ -566,6 +697,8 @@ const std::map<std::string, TestFn>& tests() {
       {"abort", test_abort},
       {"active_reset", test_active_reset},
       {"feed_forward", test_feed_forward},
+      {"abort_sweep", test_abort_sweep},
+      {"soak", test_soak},
   };
   return table;
 }
@@ -607,8 +740,10 @@ int main(int argc, char** argv) {
     return 1;
   }
   std::string summary;
+  auto begin = std::chrono::steady_clock::now();
   bool pass = found->second(options, summary);
-  std::printf("%s %s: %s\n", pass ? "PASS" : "FAIL", options.test.c_str(), summary.c_str());
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+  std::printf("%s %s: %s, %.1f s\n", pass ? "PASS" : "FAIL", options.test.c_str(), summary.c_str(), seconds);
   std::printf("%d passed, %d failed\n", pass ? 1 : 0, pass ? 0 : 1);
   return pass ? 0 : 1;
 }
