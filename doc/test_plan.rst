@@ -562,6 +562,10 @@ Test             Failure
                  one cycle after the event leaves LATE set.
 ================ ==========================================================
 
+The simulator build (``make -C dv/seq test-sim``) gives the same results
+at the tests' own seeds, with the same two known failures at the same
+cycles.
+
 The first fault also fails other tests at some seeds, when a STATUS poll
 lands in the cycle after a closing round is formed. At seeds 1 to 10 it
 failed ``loop_nested`` and ``end`` (seed 2), ``sr03`` (seed 3),
@@ -581,6 +585,4 @@ The following are not covered by this testbench:
   1,023;
 - counter wrap at 32 bits, PT wrap at 48 bits and TIME_HI above zero;
 - the START stall at four experiments started and not joined, which has
-  no directed test;
-- the simulator build (``make -C dv/seq test-sim``), which was not run on
-  the current testbench.
+  no directed test.

@@ -126,13 +126,16 @@ test-known: $(RTL_BIN)
 
 test-sim: $(SIM_BIN)
 	@mkdir -p $(BUILD)/logs
-	@cd $(BUILD)/logs && $(SIM_BIN) $(RUN_FLAGS) +test=$(TEST) $(SEED_ARG) $(EXTRA) 2>&1 | tee $(BUILD)/logs/sim_$(TEST).log; \
-	  exit $${PIPESTATUS[0]}
+	@cd $(BUILD)/logs && $(SIM_BIN) $(RUN_FLAGS) +test=$(TEST) $(SEED_ARG) $(EXTRA) > $(BUILD)/logs/sim_$(TEST).log 2>&1; \
+	  echo "exit $$?" >> $(BUILD)/logs/sim_$(TEST).log
+	@$(SUMMARY) $(KNOWN) $(BUILD)/logs/sim_$(TEST).log
 
+# The model against itself, so every test is expected to pass
 test-model: $(MODEL_BIN)
 	@mkdir -p $(BUILD)/logs
-	@cd $(BUILD)/logs && $(MODEL_BIN) +test=$(TEST) $(SEED_ARG) $(EXTRA) 2>&1 | tee $(BUILD)/logs/model_$(TEST).log; \
-	  exit $${PIPESTATUS[0]}
+	@cd $(BUILD)/logs && $(MODEL_BIN) +test=$(TEST) $(SEED_ARG) $(EXTRA) > $(BUILD)/logs/model_$(TEST).log 2>&1; \
+	  echo "exit $$?" >> $(BUILD)/logs/model_$(TEST).log
+	@$(SUMMARY) /dev/null $(BUILD)/logs/model_$(TEST).log
 
 list: $(MODEL_BIN)
 	@$(MODEL_BIN) +list

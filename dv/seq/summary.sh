@@ -2,14 +2,14 @@
 # ============================================================================
 # summary.sh : sequencer test totals with known failures
 # ============================================================================
-# Usage: summary.sh KNOWN_LIST LOG...
-# A FAIL line of a test in the known list is reported as KNOWN and does not
-# count as a failure. A log whose program crashed, or lacks its closing line,
-# adds one failure, as does a nonzero exit with no FAIL line to explain it.
+# Arguments: the known-failure list, then the logs. A FAIL line of a listed
+# test is reported as KNOWN and is not counted as a failure. A log whose
+# program crashed or lacks its closing line adds one failure, and so does a
+# nonzero exit that no FAIL line explains.
 
 known_list=$1
 shift
-if [ ! -f "$known_list" ]; then
+if [ ! -r "$known_list" ]; then
   echo "FAIL known list $known_list missing"
   echo "0 passed, 1 failed"
   exit 1
