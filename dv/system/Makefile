@@ -82,7 +82,7 @@ build-pair: $(PAIR_BIN)
 # ----------------------------------------------------------------------------
 # A run is named BUILD_TEST, with .sN for seed N. Each writes its log and
 # never stops make, so every run ends and the summary decides.
-CASES        := short_z short_x frame_delay result_hold abort abort_sweep active_reset feed_forward soak
+CASES        := short_z short_x frame_delay result_hold abort abort_sweep active_reset feed_forward soak reset_mid
 STREAM_RUNS  := top_stream_z top_stream_x
 BURST_RUNS   := top_burst_z top_burst_x
 CASE_RUNS    := $(addprefix top_,$(CASES))

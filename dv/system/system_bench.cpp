@@ -314,6 +314,18 @@ void Bench::reset(int cycles) {
   since_reset_ = 0;
 }
 
+// Readouts in flight are dropped with the reset, as the fabric would drop
+// the triggers of a sequencer that was reset
+void Bench::restart(int cycles) {
+  reset(cycles);
+  log_[0] = DecoderLog();
+  log_[1] = DecoderLog();
+  results_.clear();
+  fabric.clear();
+  late_seen_ = commands_seen_ = meas_ready_low_ = 0;
+  logical_failures_ = valid_experiments_ = 0;
+}
+
 // ============================================================================
 // One cycle
 // ============================================================================

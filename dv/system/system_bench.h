@@ -147,6 +147,11 @@ class Fabric {
   void observe(const Wires& wires);
   void abandon();  // the current experiment gets no final trigger
   void set_current(int experiment) { current_ = experiment; }
+  void clear() {
+    readouts_.clear();
+    presenting_ = false;
+    current_ = 0;
+  }
   bool idle() const { return readouts_.empty() && !presenting_; }
   int current() const { return current_; }
   uint64_t beats() const { return beats_; }
@@ -218,6 +223,7 @@ class Bench {
 
   // Cycle
   void reset(int cycles);
+  void restart(int cycles);  // shared reset in mid-traffic, monitors cleared
   void step();
   bool run_until(const std::function<bool()>& done, uint64_t limit);
   uint64_t now() const { return since_reset_; }

@@ -680,6 +680,40 @@ bool test_soak(const Options& options, std::string& summary) {
 }
 
 // ============================================================================
+// Shared reset in mid-experiment
+// ============================================================================
+// The second experiment runs from the program RAM as loaded before the
+// reset, which reset must keep.
+bool test_reset_mid(const Options& options, std::string& summary) {
+  uint64_t seed = seed_of(options, 111);
+  Bench bench(options, seed);
+  Run run(bench);
+  seqasm::Program program;
+  add_experiment(program, 0, 0, 40, kPeriod);
+  program.add(seqasm::halt());
+  uint32_t second = program.here();
+  add_experiment(program, 1, 1, 20, kPeriod);
+  program.add(seqasm::halt());
+  bench.plan.push_back(plan_noisy(0, 0, 40, 0.01, 0.01, seed * 100));
+  run.setup(program);
+  bench.start_run(0);
+  bench.run_until([&] { return bench.plan[0].answered >= 15; }, 200000);
+  for (int c = 0; c < 150; ++c) bench.step();
+  uint64_t reset_cycle = bench.now();
+  size_t rounds_before = bench.log(kTypeZ).rounds[0].size();
+
+  bench.restart(6);
+  bench.plan.assign(1, plan_noisy(1, 1, 20, 0.01, 0.01, seed * 100 + 1));
+  bench.start_run(second);
+  run.wait_results(1, 200000);
+  SeqCounters c = read_counters(bench);
+  print_counters("reset_mid", c);
+  std::printf("  reset_mid: reset at cycle %llu after %zu rounds into the Z-check decoder, then a second experiment\n",
+              (unsigned long long)reset_cycle, rounds_before);
+  return verdict(bench, c, 1, true, summary);
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 using TestFn = std::function<bool(const Options&, std::string&)>;
@@ -699,6 +733,7 @@ const std::map<std::string, TestFn>& tests() {
       {"feed_forward", test_feed_forward},
       {"abort_sweep", test_abort_sweep},
       {"soak", test_soak},
+      {"reset_mid", test_reset_mid},
   };
   return table;
 }
