@@ -81,8 +81,10 @@ build-pair: $(PAIR_BIN)
 # Runs
 # ----------------------------------------------------------------------------
 # A run is named BUILD_TEST, with .sN for seed N. Each writes its log and
-# never stops make, so every run ends and the summary decides.
-CASES        := short_z short_x frame_delay result_hold abort abort_sweep active_reset feed_forward soak reset_mid
+# never stops make, so every run ends and the summary decides. A failing run
+# listed in known_issues.tsv is reported and does not fail the target.
+CASES        := short_z short_x frame_delay result_hold abort abort_sweep active_reset feed_forward soak reset_mid \
+                irq_timing soak_irq
 STREAM_RUNS  := top_stream_z top_stream_x
 BURST_RUNS   := top_burst_z top_burst_x
 CASE_RUNS    := $(addprefix top_,$(CASES))
@@ -106,7 +108,7 @@ $(BUILD)/logs/$(1).log: $(call run_bin,$(1)) FORCE
 
 .PHONY: run-$(1)
 run-$(1): $(BUILD)/logs/$(1).log
-	@$(ROOT)/dv/summary.sh $$<
+	@$(SYS_DIR)/summary.sh $$<
 endef
 
 $(foreach r,$(STREAM_RUNS) $(BURST_RUNS) $(CASE_RUNS) $(PAIR_RUNS) $(SOAK_RUNS),$(eval $(call run_rule,$(r))))
@@ -119,20 +121,20 @@ FORCE:
 .PHONY: test perf-seq-stream perf-seq-burst test-pair soak clean
 
 test: $(foreach r,$(CASE_RUNS),$(BUILD)/logs/$(r).log)
-	@$(ROOT)/dv/summary.sh $^
+	@$(SYS_DIR)/summary.sh $^
 
 perf-seq-stream: $(foreach r,$(STREAM_RUNS),$(BUILD)/logs/$(r).log)
-	@$(ROOT)/dv/summary.sh $^
+	@$(SYS_DIR)/summary.sh $^
 
 perf-seq-burst: $(foreach r,$(BURST_RUNS),$(BUILD)/logs/$(r).log)
-	@$(ROOT)/dv/summary.sh $^
+	@$(SYS_DIR)/summary.sh $^
 
 # Further seeds of the random cases, longer than the per-landing set
 soak: $(foreach r,$(SOAK_RUNS),$(BUILD)/logs/$(r).log)
-	@$(ROOT)/dv/summary.sh $^
+	@$(SYS_DIR)/summary.sh $^
 
 test-pair: $(foreach r,$(PAIR_RUNS),$(BUILD)/logs/$(r).log)
-	@$(ROOT)/dv/summary.sh $^
+	@$(SYS_DIR)/summary.sh $^
 
 clean:
 	rm -rf $(BUILD)

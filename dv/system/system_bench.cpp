@@ -495,6 +495,19 @@ void Bench::step() {
   Wires wires;
   drive(wires);
   evaluate(wires);
+  if (since_reset_ >= options_.trace_from && since_reset_ <= options_.trace_to) {
+    std::printf("  trace %llu: cmd %d%d %016llx meas %d%d %08x syn_z %d%d%d%d syn_x %d%d%d%d frame_z %d%d %08x "
+                "frame_x %d%d %08x result %d%d %016llx apb %d%d%d %03x %08x %08x %d%d irq %d%d%d\n",
+                (unsigned long long)since_reset_, wires.cmd_valid, wires.cmd_ready,
+                (unsigned long long)wires.cmd_data, wires.meas_valid, wires.meas_ready, wires.meas_data,
+                wires.syn_valid[0], wires.syn_ready[0], wires.syn_user[0], wires.syn_last[0], wires.syn_valid[1],
+                wires.syn_ready[1], wires.syn_user[1], wires.syn_last[1], wires.frame_valid[0],
+                wires.frame_ready[0], wires.frame_data[0], wires.frame_valid[1], wires.frame_ready[1],
+                wires.frame_data[1], wires.result_valid, wires.result_ready, (unsigned long long)wires.result_data,
+                wires.apb[0].psel, wires.apb[0].penable, wires.apb[0].pwrite, wires.apb[0].paddr, wires.apb[0].pwdata,
+                wires.apb[0].prdata, wires.apb[0].pready, wires.apb[0].pslverr, wires.irq[0], wires.irq[1],
+                wires.irq[2]);
+  }
   observe(wires);
   if (on_cycle) on_cycle(wires, since_reset_);
 
@@ -576,6 +589,7 @@ void Bench::compare_model(const Wires& w, const cqseq::Outputs& model_out) {
 // Monitors
 // ============================================================================
 void Bench::observe(const Wires& w) {
+  wires_ = w;
   if (!w.meas_ready) ++meas_ready_low_;
   fabric.observe(w);
 

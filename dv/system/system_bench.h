@@ -57,6 +57,7 @@ struct Options {
   bool model = true;      // sequencer model in lockstep (RTL build)
   long watchdog = 0;      // cycles, 0 for the test's own limit
   int verbose = 0;
+  uint64_t trace_from = 1, trace_to = 0;  // cycles whose ports are printed
   bool selfcheck = false;  // testbench self-check: corrupt one expected round and one expected frame word
   std::vector<std::string> args;
 };
@@ -241,6 +242,8 @@ class Bench {
   const DecoderLog& log(int type) const { return log_[type]; }
   const std::vector<ResultSeen>& results() const { return results_; }
   bool streams_idle() const;
+  bool apb_idle(int port) const { return apb_[port].idle(); }
+  const Wires& wires() const { return wires_; }  // ports of the cycle being observed
   uint64_t meas_ready_low() const { return meas_ready_low_; }
   uint64_t late_seen() const { return late_seen_; }
   uint64_t commands_seen() const { return commands_seen_; }
@@ -280,6 +283,7 @@ class Bench {
   ApbMaster apb_[3];
   DecoderLog log_[2];
   std::vector<ResultSeen> results_;
+  Wires wires_;
 
   bool in_reset_ = true;
   uint64_t cycle_ = 0, since_reset_ = 0;

@@ -1,6 +1,7 @@
 // ============================================================================
 // system_tests.cpp : system cases and stream and burst targets
 // ============================================================================
+#include <algorithm>
 #include <chrono>
 #include <cstdlib>
 #include <cstring>
@@ -34,6 +35,7 @@ struct SeqCounters {
   uint32_t commands = 0, late = 0, feedback = 0, cond_false = 0, slip = 0, unexpected = 0, duplicate = 0;
   uint32_t incomplete = 0, rounds = 0, results = 0, order = 0, invalid = 0, peak_fifo = 0, errors = 0;
   uint32_t stall[2] = {}, dec_errors[2] = {};
+  uint32_t snap[2][kFrameWords] = {}, snap_exp[2] = {};
   int peak(int type) const { return type == kTypeX ? peak_fifo & 0x7f : (peak_fifo >> 8) & 0x7f; }
 };
 
@@ -53,6 +55,12 @@ SeqCounters read_counters(Bench& bench) {
   bench.read(APB_SEQ, cqseq::REG_CNT_INVALID, &c.invalid);
   bench.read(APB_SEQ, cqseq::REG_PEAK_FIFO, &c.peak_fifo);
   bench.read(APB_SEQ, cqseq::REG_ERRORS, &c.errors);
+  for (int w = 0; w < kFrameWords; ++w) {
+    bench.read(APB_SEQ, cqseq::REG_SNAP_Z + 4 * w, &c.snap[kTypeZ][w]);
+    bench.read(APB_SEQ, cqseq::REG_SNAP_X + 4 * w, &c.snap[kTypeX][w]);
+  }
+  bench.read(APB_SEQ, cqseq::REG_SNAP_Z_EXP, &c.snap_exp[kTypeZ]);
+  bench.read(APB_SEQ, cqseq::REG_SNAP_X_EXP, &c.snap_exp[kTypeX]);
   bench.read(APB_DEC_Z, CQ_REG_CNT_STALL, &c.stall[kTypeZ]);
   bench.read(APB_DEC_X, CQ_REG_CNT_STALL, &c.stall[kTypeX]);
   bench.read(APB_DEC_Z, CQ_REG_ERRORS, &c.dec_errors[kTypeZ]);
@@ -128,6 +136,23 @@ bool verdict(Bench& bench, const SeqCounters& c, int expected_results, bool want
     if (c.stall[t] != bench.log(t).stall_cycles)
       bench.fail("CNT_STALL of the %s decoder %u, but s_syn was held in %llu cycles", t ? "X-check" : "Z-check",
                  c.stall[t], (unsigned long long)bench.log(t).stall_cycles);
+  // Snapshot of the last experiment whose last segment arrived
+  for (int t = 0; t < 2; ++t) {
+    const DecoderLog& log = bench.log(t);
+    int last = static_cast<int>(log.segments.size()) - 2;
+    uint32_t frame[kFrameWords] = {};
+    uint32_t exp = 0;
+    if (last >= 0) {
+      for (const Segment& segment : log.segments[last])
+        for (int w = 0; w < kFrameWords && w + 1 < static_cast<int>(segment.words.size()); ++w) frame[w] ^= segment.words[w];
+      exp = (static_cast<uint32_t>(last) & 0xffffu) | 1u << 16;
+    }
+    for (int w = 0; w < kFrameWords; ++w)
+      if (c.snap[t][w] != frame[w])
+        bench.fail("SNAP_%s word %d 0x%08x, the frames of experiment %d give 0x%08x", t ? "X" : "Z", w, c.snap[t][w],
+                   last, frame[w]);
+    if (c.snap_exp[t] != exp) bench.fail("SNAP_%s_EXP 0x%x, expected 0x%x", t ? "X" : "Z", c.snap_exp[t], exp);
+  }
   for (int t = 0; t < 2; ++t)
     if (c.dec_errors[t] & ~decoder_errors_allowed) bench.fail("ERRORS of the %s decoder 0x%x", t ? "X-check" : "Z-check", c.dec_errors[t]);
   if (want_no_failure_logical && bench.logical_failures())
@@ -164,8 +189,27 @@ bool test_stream(const Options& options, int basis, std::string& summary) {
   add_experiment(program, basis, 0, rounds, kPeriod);
   program.add(seqasm::halt());
   run.setup(program);
+
+  // Triggers one period apart, tags in order, the last one final
+  int triggers = 0;
+  uint64_t previous = 0;
+  bench.on_cycle = [&](const Wires& w, uint64_t now) {
+    if (!(w.cmd_valid && w.cmd_ready)) return;
+    uint64_t word = w.cmd_data;
+    int kind = static_cast<int>(word >> 62), tag = static_cast<int>((word >> 28) & 0xff);
+    uint64_t body = (word >> 36) & 0x3ffffffull;
+    uint64_t stamp = word & 0xfffffffull;
+    bool final_round = triggers == rounds;
+    if (kind != (final_round ? 2 : 1) || tag != (triggers & 0xff) || body != ((0x3ffull << 16) | (0x5aull << 8)) ||
+        (triggers > 0 && stamp != ((previous + kPeriod) & 0xfffffffull)))
+      bench.fail("cycle %llu: trigger %d: m_cmd_tdata 0x%016llx", (unsigned long long)now, triggers,
+                 (unsigned long long)word);
+    previous = stamp;
+    ++triggers;
+  };
   bench.start_run(0);
   run.wait_results(1, static_cast<uint64_t>(rounds + 1) * kPeriod * 4 + 200000);
+  if (triggers != rounds + 1) bench.fail("%d triggers, expected %d", triggers, rounds + 1);
   SeqCounters c = read_counters(bench);
   print_counters("perf-seq-stream", c);
   if (c.late) bench.fail("CNT_LATE %u, target 0", c.late);
@@ -621,7 +665,7 @@ bool test_abort_sweep(const Options& options, std::string& summary) {
 // ============================================================================
 // Random traffic with backpressure on every stream
 // ============================================================================
-bool test_soak(const Options& options, std::string& summary) {
+bool test_soak(const Options& options, std::string& summary, bool irq) {
   uint64_t seed = seed_of(options, 101);
   Bench bench(options, seed);
   Run run(bench);
@@ -640,6 +684,10 @@ bool test_soak(const Options& options, std::string& summary) {
   bench.fabric.latency_low = 100 + rng.below(200);
   bench.fabric.latency_high = bench.fabric.latency_low + rng.below(700);
   run.setup(program);
+  if (irq) {
+    bench.write(APB_SEQ, cqseq::REG_IRQ_ENABLE, 0x3ff);
+    bench.settle();
+  }
 
   // Levels held for random spans
   struct Level {
@@ -714,6 +762,96 @@ bool test_reset_mid(const Options& options, std::string& summary) {
 }
 
 // ============================================================================
+// Interrupt against ERRORS
+// ============================================================================
+// Two plays share one timestamp, so the second is late and sets ERRORS bit
+// LATE. ERRORS is read in every other cycle, the second experiment one
+// cycle later than the first, and irq must equal the enabled bits of each
+// read.
+bool test_irq_timing(const Options& options, std::string& summary) {
+  uint64_t seed = seed_of(options, 121);
+  Bench bench(options, seed);
+  Run run(bench);
+  seqasm::Program program;
+  for (int e = 0; e < 2; ++e) {
+    bench.plan.push_back(plan_noisy(0, 0, 0, 0.01, 0.01, seed * 100 + e));
+    program.add(seqasm::start(kLead + e, 0, 0));
+    program.add(seqasm::play(10, 1, 0x11, 0));
+    program.add(seqasm::play(10, 2, 0x11, 0));
+    program.add(seqasm::meas(40, true));
+    program.add(seqasm::wait(100));
+    program.add(seqasm::end());
+  }
+  program.add(seqasm::halt());
+  run.setup(program);
+  bench.write(APB_SEQ, cqseq::REG_IRQ_ENABLE, 1);
+  bench.settle();
+
+  struct Sample {
+    uint64_t cycle;
+    uint32_t errors;
+    bool irq;
+  };
+  std::vector<Sample> samples;
+  std::vector<uint64_t> late;
+  std::vector<uint64_t> irq_high;
+  bool reading = false, cleared = false;
+  bench.on_cycle = [&](const Wires& w, uint64_t now) {
+    if (w.cmd_valid && w.cmd_ready && (w.cmd_data & 0xfffffffull) != (now & 0xfffffffull)) late.push_back(now);
+    if (w.irq[APB_SEQ]) irq_high.push_back(now);
+    if (!reading || !bench.apb_idle(APB_SEQ)) return;
+    if (!cleared && late.size() == 1 && now > late[0] + 20) {
+      bench.write(APB_SEQ, cqseq::REG_ERRORS, 0x3ff);
+      cleared = true;
+      return;
+    }
+    bench.read(APB_SEQ, cqseq::REG_ERRORS, nullptr);
+  };
+  bench.start_run(0);
+  reading = true;
+  // Reads are taken from the harness's view of each access cycle
+  bench.run_until([&] {
+    const Wires& w = bench.wires();
+    const ApbWires& apb = w.apb[APB_SEQ];
+    if (apb.psel && apb.penable && !apb.pwrite && apb.paddr == cqseq::REG_ERRORS && apb.pready)
+      samples.push_back({bench.now() - 1, apb.prdata, w.irq[APB_SEQ]});
+    return bench.results().size() >= 2;
+  }, 200000);
+  reading = false;
+  run.wait_results(2, 100000);
+  SeqCounters c = read_counters(bench);
+  int wrong = 0, set = 0;
+  for (const Sample& sample : samples) {
+    bool want = sample.errors & 1u;
+    set += want;
+    if (sample.irq != want) {
+      if (wrong++ < 4)
+        bench.fail("cycle %llu: ERRORS reads 0x%x with IRQ_ENABLE 1, irq %d", (unsigned long long)sample.cycle,
+                   sample.errors, sample.irq);
+    }
+  }
+  std::printf("  irq_timing: late commands at");
+  for (uint64_t cycle : late) std::printf(" %llu", (unsigned long long)cycle);
+  std::printf(", %zu ERRORS reads, %d with LATE set, %d with irq unequal to the enabled bits\n", samples.size(), set,
+              wrong);
+  if (late.size() != 2) bench.fail("%zu late commands, expected 2", late.size());
+
+  // The bit is set by the event in its cycle, so it reads set, and irq is
+  // high, from the next cycle on
+  for (uint64_t cycle : late) {
+    if (std::find(irq_high.begin(), irq_high.end(), cycle + 1) == irq_high.end())
+      bench.fail("late command accepted at cycle %llu, irq low at cycle %llu", (unsigned long long)cycle,
+                 (unsigned long long)cycle + 1);
+    for (const Sample& sample : samples)
+      if (sample.cycle == cycle + 1 && !(sample.errors & 1u))
+        bench.fail("late command accepted at cycle %llu, ERRORS reads 0x%x at cycle %llu", (unsigned long long)cycle,
+                   sample.errors, (unsigned long long)sample.cycle);
+  }
+  if (set == 0) bench.fail("no ERRORS read saw LATE set");
+  return verdict(bench, c, 2, true, summary);
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 using TestFn = std::function<bool(const Options&, std::string&)>;
@@ -732,8 +870,10 @@ const std::map<std::string, TestFn>& tests() {
       {"active_reset", test_active_reset},
       {"feed_forward", test_feed_forward},
       {"abort_sweep", test_abort_sweep},
-      {"soak", test_soak},
+      {"soak", [](const Options& o, std::string& s) { return test_soak(o, s, false); }},
+      {"soak_irq", [](const Options& o, std::string& s) { return test_soak(o, s, true); }},
       {"reset_mid", test_reset_mid},
+      {"irq_timing", test_irq_timing},
   };
   return table;
 }
@@ -763,6 +903,11 @@ int main(int argc, char** argv) {
     if (const char* v = value("+model=")) options.model = std::atoi(v) != 0;
     if (const char* v = value("+verbose=")) options.verbose = std::atoi(v);
     if (const char* v = value("+selfcheck=")) options.selfcheck = std::atoi(v) != 0;
+    if (const char* v = value("+trace=")) {
+      char* end = nullptr;
+      options.trace_from = std::strtoull(v, &end, 0);
+      options.trace_to = *end == ':' ? std::strtoull(end + 1, nullptr, 0) : options.trace_from;
+    }
     if (arg == "+list") {
       for (const auto& entry : tests()) std::printf("%s\n", entry.first.c_str());
       return 0;
