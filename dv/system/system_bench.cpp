@@ -213,6 +213,8 @@ void Fabric::trigger(int kind, int tag, uint64_t now, cq::Rng& rng) {
 
   Readout readout;
   readout.ready = now + latency_low + rng.below(latency_high - latency_low + 1);
+  readout.index = static_cast<int>(done_.size());
+  done_.push_back(0);
   readout.beats.assign(beats.begin(), beats.end());
   readouts_.push_back(readout);
 }
@@ -225,6 +227,7 @@ void Fabric::drive(Wires& wires, uint64_t now) {
     if (best != readouts_.end()) {
       beat_ = best->beats.front();
       best->beats.pop_front();
+      beat_readout_ = best->beats.empty() ? best->index : -1;
       if (best->beats.empty()) readouts_.erase(best);
       presenting_ = true;
     }
@@ -233,10 +236,11 @@ void Fabric::drive(Wires& wires, uint64_t now) {
   wires.meas_data = presenting_ ? beat_ : 0x5a5a5a5au;
 }
 
-void Fabric::observe(const Wires& wires) {
+void Fabric::observe(const Wires& wires, uint64_t now) {
   if (presenting_ && wires.meas_ready) {
     presenting_ = false;
     ++beats_;
+    if (beat_readout_ >= 0) done_[beat_readout_] = now;
   }
 }
 
@@ -591,7 +595,7 @@ void Bench::compare_model(const Wires& w, const cqseq::Outputs& model_out) {
 void Bench::observe(const Wires& w) {
   wires_ = w;
   if (!w.meas_ready) ++meas_ready_low_;
-  fabric.observe(w);
+  fabric.observe(w, since_reset_);
 
   if (w.cmd_valid && w.cmd_ready) {
     ++commands_seen_;

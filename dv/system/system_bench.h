@@ -145,10 +145,11 @@ class Fabric {
 
   void trigger(int kind, int tag, uint64_t now, cq::Rng& rng);
   void drive(Wires& wires, uint64_t now);
-  void observe(const Wires& wires);
+  void observe(const Wires& wires, uint64_t now);
   void abandon();  // the current experiment gets no final trigger
   void set_current(int experiment) { current_ = experiment; }
   void clear() {
+    done_.clear();
     readouts_.clear();
     presenting_ = false;
     current_ = 0;
@@ -157,6 +158,7 @@ class Fabric {
   int current() const { return current_; }
   uint64_t beats() const { return beats_; }
   uint64_t stray_triggers() const { return stray_; }
+  const std::vector<uint64_t>& done_cycles() const { return done_; }  // last beat of each readout, trigger order
 
   static int feedline_of_ancilla(int i) { return i / kFeedSlots; }  // X 0..17, Z 18..35
   static int feedline_of_data(int q) { return 36 + q / kFeedSlots; }
@@ -165,13 +167,16 @@ class Fabric {
  private:
   struct Readout {
     uint64_t ready = 0;
+    int index = 0;
     std::deque<uint32_t> beats;
   };
   int current_ = 0;
   std::deque<Readout> readouts_;
   bool presenting_ = false;
   uint32_t beat_ = 0;
+  int beat_readout_ = -1;  // index of the readout whose last beat is presented, else -1
   uint64_t beats_ = 0, stray_ = 0;
+  std::vector<uint64_t> done_;
 };
 
 // ----------------------------------------------------------------------------

@@ -190,10 +190,29 @@ bool test_stream(const Options& options, int basis, std::string& summary) {
   program.add(seqasm::halt());
   run.setup(program);
 
+  // Cycle each round is first shown to each decoder, and each result
+  std::vector<uint64_t> shown[2], accepted[2], result_shown;
+  bool showing[2] = {false, false}, result_showing = false;
+  auto record_streams = [&](const Wires& w, uint64_t now) {
+    for (int t = 0; t < 2; ++t) {
+      if (w.syn_valid[t] && !showing[t]) {
+        shown[t].push_back(now);
+        showing[t] = true;
+      }
+      if (w.syn_valid[t] && w.syn_ready[t]) {
+        accepted[t].push_back(now);
+        showing[t] = false;
+      }
+    }
+    if (w.result_valid && !result_showing) result_shown.push_back(now);
+    result_showing = w.result_valid && !w.result_ready;
+  };
+
   // Triggers one period apart, tags in order, the last one final
   int triggers = 0;
   uint64_t previous = 0;
   bench.on_cycle = [&](const Wires& w, uint64_t now) {
+    record_streams(w, now);
     if (!(w.cmd_valid && w.cmd_ready)) return;
     uint64_t word = w.cmd_data;
     int kind = static_cast<int>(word >> 62), tag = static_cast<int>((word >> 28) & 0xff);
@@ -218,6 +237,49 @@ bool test_stream(const Options& options, int basis, std::string& summary) {
 
   const char* name = basis ? "X" : "Z";
   size_t sent = bench.log(kTypeZ).rounds[0].size();
+
+  // Round formation: rounds taken in tag order, so a round can form once
+  // every readout up to its own is complete. Only rounds that find the FIFO
+  // empty are measured.
+  const std::vector<uint64_t>& done = bench.fabric.done_cycles();
+  uint64_t worst_round = 0, complete = 0;
+  int measured = 0;
+  for (size_t k = 0; k < done.size(); ++k) {
+    complete = std::max(complete, done[k]);
+    uint64_t both = 0;
+    bool empty = true;
+    for (int t = 0; t < 2; ++t) {
+      if (k >= shown[t].size()) {
+        empty = false;
+        continue;
+      }
+      both = std::max(both, shown[t][k]);
+      if (k > 0 && accepted[t][k - 1] >= complete) empty = false;
+    }
+    if (!empty) continue;
+    ++measured;
+    worst_round = std::max(worst_round, both - complete);
+  }
+  std::printf("  figure perf-seq-stream basis %s round formation: at most %llu cycles from the last result beat of a "
+              "round to both m_syn_*_tvalid, over %d rounds with empty FIFOs, target 8: %s\n",
+              name, (unsigned long long)worst_round, measured, worst_round <= 8 && measured > 0 ? "PASS" : "FAIL");
+  if (worst_round > 8 || measured == 0) bench.fail("round formation %llu cycles", (unsigned long long)worst_round);
+
+  // Result: from the later last status beat of the two decoders
+  uint64_t last_status = 0;
+  for (int t = 0; t < 2; ++t)
+    if (!bench.log(t).segments[0].empty())
+      last_status = std::max(last_status, bench.log(t).segments[0].back().status_cycle);
+  if (result_shown.size() == 1) {
+    uint64_t latency = result_shown[0] - last_status;
+    std::printf("  figure perf-seq-stream basis %s result: m_result_tvalid %llu cycles after the later last status "
+                "beat, target 16: %s\n",
+                name, (unsigned long long)latency, latency <= 16 ? "PASS" : "FAIL");
+    if (latency > 16) bench.fail("result %llu cycles after the last status beat", (unsigned long long)latency);
+  } else {
+    bench.fail("%zu results shown", result_shown.size());
+  }
+  pass = bench.failures() == 0;
   std::printf("  figure perf-seq-stream basis %s: %d syndrome rounds and the final round at one round per %d cycles, "
               "p = q = %.3f: %zu rounds into each decoder bit-exact with %s, CNT_LATE %u, CNT_SLIP %u, "
               "s_meas_tready low %llu cycles, logical failures %d of %d valid experiments, %llu cycles in %.1f s: %s\n",
