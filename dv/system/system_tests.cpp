@@ -572,6 +572,22 @@ bool test_active_reset(const Options& options, std::string& summary) {
 }
 
 // ============================================================================
+// Seven data errors in a line from the observable's side, which the decoder
+// completes to that side, so the flip parity of the first segment is odd and
+// the corrected logical is still 0.
+// ============================================================================
+Experiment plan_chain(int basis, int rounds, uint64_t seed) {
+  static const cq::Geometry geo_z(kD, kTypeZ), geo_x(kD, kTypeX);
+  std::vector<std::vector<uint8_t>> data(rounds + 1, std::vector<uint8_t>(kData, 0));
+  std::vector<std::vector<uint8_t>> meas(rounds + 1, std::vector<uint8_t>(kStabs, 0));
+  std::vector<std::vector<uint8_t>> chain = data;
+  for (int n = 0; n < 7; ++n) chain[5][basis == 0 ? n * kD + kD / 2 : (kD / 2) * kD + n] = 1;
+  cq::NoisyExperiment noise_z = cq::make_experiment_from_errors(geo_z, basis == 0 ? chain : data, meas);
+  cq::NoisyExperiment noise_x = cq::make_experiment_from_errors(geo_x, basis == 1 ? chain : data, meas);
+  return plan_experiment(basis, 0, noise_z, noise_x, seed);
+}
+
+// ============================================================================
 // Feed-forward on the decoded logical
 // ============================================================================
 bool test_feed_forward(const Options& options, std::string& summary) {
@@ -580,34 +596,47 @@ bool test_feed_forward(const Options& options, std::string& summary) {
   Run run(bench);
   struct Case {
     int basis, segments;
-    bool polarity;
+    bool polarity, chain;
   };
-  const Case cases[] = {{0, 1, false}, {1, 2, true}, {0, 2, false}};
+  const Case cases[] = {{0, 1, false, false}, {1, 2, true, false}, {0, 2, false, false}, {1, 0, false, false},
+                        {0, 1, true, true},   {1, 2, false, true}};
   const int after = 10;
 
+  // A count of n segments branches inside the experiment once the rounds of
+  // segment n - 1's window have gone out. A count of 0 branches after END on
+  // the whole experiment.
   seqasm::Program program;
   int index = 0;
   for (const Case& cs : cases) {
-    int before = (cs.segments % 2 ? cs.segments + 1 : cs.segments + 2) * kD;
-    bench.plan.push_back(plan_noisy(cs.basis, 0, before + after, 0.01, 0.01, seed * 100 + index));
+    int before = cs.segments == 0 ? 2 * kD : (cs.segments % 2 ? cs.segments + 1 : cs.segments + 2) * kD;
+    int rounds = cs.segments == 0 ? before : before + after;
+    bench.plan.push_back(cs.chain ? plan_chain(cs.basis, rounds, seed * 100 + index)
+                                  : plan_noisy(cs.basis, 0, rounds, 0.01, 0.01, seed * 100 + index));
     std::string taken = "taken" + std::to_string(index), next = "next" + std::to_string(index);
     program.add(seqasm::start(kLead, cs.basis, 0));
     program.add(seqasm::loop(before));
     program.add(seqasm::meas(kMeasOffset, false));
     program.add(seqasm::wait(kPeriod));
     program.add(seqasm::endloop());
+    if (cs.segments == 0) {
+      program.add(seqasm::meas(kMeasOffset, true));
+      program.add(seqasm::wait(kPeriod));
+      program.add(seqasm::end());
+    }
     program.add_to(seqasm::branch_logical(0, cs.basis, cs.segments, cs.polarity), taken);
     for (int path = 0; path < 2; ++path) {
       if (path == 1) program.label(taken);
       program.add(seqasm::retime(4));
       program.add(seqasm::play(0, path ? kPathTaken : kPathFall, 0x21, 0x10 + index));
-      program.add(seqasm::loop(after));
-      program.add(seqasm::meas(kMeasOffset, false));
-      program.add(seqasm::wait(kPeriod));
-      program.add(seqasm::endloop());
-      program.add(seqasm::meas(kMeasOffset, true));
-      program.add(seqasm::wait(kPeriod));
-      program.add(seqasm::end());
+      if (cs.segments != 0) {
+        program.add(seqasm::loop(after));
+        program.add(seqasm::meas(kMeasOffset, false));
+        program.add(seqasm::wait(kPeriod));
+        program.add(seqasm::endloop());
+        program.add(seqasm::meas(kMeasOffset, true));
+        program.add(seqasm::wait(kPeriod));
+        program.add(seqasm::end());
+      }
       if (path == 0) program.add_to(seqasm::branch(0), next);
     }
     program.label(next);
@@ -626,9 +655,11 @@ bool test_feed_forward(const Options& options, std::string& summary) {
   bench.on_cycle = [&](const Wires& w, uint64_t now) {
     for (int e = 0; e < index; ++e) {
       const DecoderLog& log = bench.log(cases[e].basis);
-      if (!seen[e].status && static_cast<int>(log.segments.size()) > e &&
-          static_cast<int>(log.segments[e].size()) >= cases[e].segments)
+      if (seen[e].status || static_cast<int>(log.segments.size()) <= e) continue;
+      if (cases[e].segments > 0 && static_cast<int>(log.segments[e].size()) >= cases[e].segments)
         seen[e].status = log.segments[e][cases[e].segments - 1].status_cycle;
+      if (cases[e].segments == 0 && static_cast<int>(log.segments.size()) > e + 1)
+        seen[e].status = log.segments[e].back().status_cycle;
     }
     bool play = w.cmd_valid && (w.cmd_data >> 62) == 0;
     int target = static_cast<int>((w.cmd_data >> 52) & 0x3ff);
@@ -645,23 +676,27 @@ bool test_feed_forward(const Options& options, std::string& summary) {
   print_counters("feed_forward", c);
   bool pass = verdict(bench, c, index, true, summary);
 
+  int odd = 0;
   for (int e = 0; e < index; ++e) {
     const Case& cs = cases[e];
     const DecoderLog& log = bench.log(cs.basis);
     bool parity = false;
     if (static_cast<int>(log.segments.size()) > e)
-      for (int n = 0; n < cs.segments && n < static_cast<int>(log.segments[e].size()); ++n)
+      for (int n = 0; n < static_cast<int>(log.segments[e].size()) && (cs.segments == 0 || n < cs.segments); ++n)
         parity ^= (log.segments[e][n].words.back() >> 16) & 1u;
     int want = parity == cs.polarity;
+    odd += parity;
     if (seen[e].path != want)
       bench.fail("feed-forward %d: path %d, the flips of %d segments give %d", e, seen[e].path, cs.segments, want);
-    std::printf("  figure feed_forward %d: basis %s, BRANCH on the %s decoder after %d segments, polarity %d, %s path, "
+    std::string count = cs.segments ? std::to_string(cs.segments) + " segments" : "the whole experiment (END)";
+    std::printf("  figure feed_forward %d: basis %s, BRANCH on the %s decoder after %s, polarity %d, %s path, "
                 "first command %llu cycles after the status beat (cycle %llu to %llu)\n",
-                e, cs.basis ? "X" : "Z", cs.basis ? "X-check" : "Z-check", cs.segments, cs.polarity,
+                e, cs.basis ? "X" : "Z", cs.basis ? "X-check" : "Z-check", count.c_str(), cs.polarity,
                 seen[e].path == 1 ? "taken" : "fall-through",
                 (unsigned long long)(seen[e].play - seen[e].status), (unsigned long long)seen[e].status,
                 (unsigned long long)seen[e].play);
   }
+  if (odd == 0) bench.fail("no case decided on an odd flip parity");
   return pass && bench.failures() == 0;
 }
 
