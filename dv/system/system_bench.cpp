@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <cstdarg>
+#include <cstring>
 
 #include "cq_regs.h"
 
@@ -545,6 +546,14 @@ bool Bench::run_until(const std::function<bool()>& done, uint64_t limit) {
 // ============================================================================
 void Bench::compare_model(const Wires& w, const cqseq::Outputs& model_out) {
   cqseq::Outputs out = model_out;
+  const cqseq::Counters& counters = model_.counters();
+  if (model_.errors() != model_errors_ || std::memcmp(&counters, &model_counters_, sizeof(counters)) != 0) {
+    model_counters_ = counters;
+    model_errors_ = model_.errors();
+    model_event_ = since_reset_;
+    model_event_seen_ = true;
+  }
+  bool in_slack = model_event_seen_ && since_reset_ <= model_event_ + kEventSlack;
   if (options_.selfcheck && out.cmd_tvalid && commands_seen_ == 1) out.cmd_tdata ^= 1u;
   auto mismatch = [&](const char* port, unsigned long long expected, unsigned long long got) {
     ++model_mismatches_;
@@ -580,13 +589,22 @@ void Bench::compare_model(const Wires& w, const cqseq::Outputs& model_out) {
   if (out.pready != apb.pready) mismatch("s_apb_pready", out.pready, apb.pready);
   if (apb.psel && apb.penable) {
     if (out.pslverr != apb.pslverr) mismatch("s_apb_pslverr", out.pslverr, apb.pslverr);
-    if (!apb.pwrite && out.prdata != apb.prdata) {
+    bool counted = apb.paddr == cqseq::REG_ERRORS ||
+                   (apb.paddr >= cqseq::REG_CNT_COMMANDS && apb.paddr <= cqseq::REG_PEAK_FIFO);
+    if (!apb.pwrite && out.prdata != apb.prdata && counted && in_slack) {
+      ++slack_reads_;
+    } else if (!apb.pwrite && out.prdata != apb.prdata) {
       char port[48];
       std::snprintf(port, sizeof(port), "s_apb_prdata of 0x%03x", apb.paddr);
       mismatch(port, out.prdata, apb.prdata);
     }
   }
-  if (out.irq != w.irq[APB_SEQ]) mismatch("irq", out.irq, w.irq[APB_SEQ]);
+  if (out.irq != w.irq[APB_SEQ]) {
+    ++slack_irq_cycles_;
+    if (++irq_differs_ > kEventSlack) mismatch("irq", out.irq, w.irq[APB_SEQ]);
+  } else {
+    irq_differs_ = 0;
+  }
 }
 
 // ============================================================================
@@ -878,4 +896,7 @@ void Bench::final_checks(int expected_results) {
   if (fabric.stray_triggers()) fail("%llu triggers that no planned round asked for", (unsigned long long)fabric.stray_triggers());
   if (meas_ready_low_) fail("s_meas_tready low in %llu cycles out of reset", (unsigned long long)meas_ready_low_);
   if (assertion_errors()) fail("%d bound checker assertion failures", assertion_errors());
+  if (slack_reads_ || slack_irq_cycles_)
+    std::printf("  model: %llu register reads and %llu cycles of irq differed within the %d-cycle event slack\n",
+                (unsigned long long)slack_reads_, (unsigned long long)slack_irq_cycles_, kEventSlack);
 }

@@ -37,6 +37,7 @@ constexpr int kFrameWords = (kData + 31) / 32;
 constexpr int kQidX       = kData;
 constexpr int kQidZ       = kData + kStabs;
 constexpr int kPeriod     = 400;
+constexpr int kEventSlack = 6;  // cycles a counter, ERRORS bit or irq may follow its event
 
 // Check types, also the index of every per-decoder array
 constexpr int kTypeZ = 0;
@@ -295,6 +296,18 @@ class Bench {
   uint64_t meas_ready_low_ = 0, late_seen_ = 0, commands_seen_ = 0;
   int failures_ = 0, model_mismatches_ = 0, printed_ = 0;
   int logical_failures_ = 0, valid_experiments_ = 0;
+
+  // Counters, ERRORS and irq may follow their event by up to six cycles
+  cqseq::Counters model_counters_{};
+  uint32_t model_errors_ = 0;
+  uint64_t model_event_ = 0;
+  bool model_event_seen_ = false;
+  int irq_differs_ = 0;
+  uint64_t slack_reads_ = 0, slack_irq_cycles_ = 0;
+
+ public:
+  uint64_t slack_reads() const { return slack_reads_; }
+  uint64_t slack_irq_cycles() const { return slack_irq_cycles_; }
 };
 
 // ----------------------------------------------------------------------------

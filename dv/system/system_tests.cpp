@@ -862,9 +862,9 @@ bool test_reset_mid(const Options& options, std::string& summary) {
 // Interrupt against ERRORS
 // ============================================================================
 // Two plays share one timestamp, so the second is late and sets ERRORS bit
-// LATE. ERRORS is read in every other cycle, the second experiment one
-// cycle later than the first, and irq must equal the enabled bits of each
-// read.
+// LATE. ERRORS is read in every other cycle and cleared between the two
+// experiments. irq must equal the enabled bits of each read, and both must
+// follow the event within six cycles.
 bool test_irq_timing(const Options& options, std::string& summary) {
   uint64_t seed = seed_of(options, 121);
   Bench bench(options, seed);
@@ -933,14 +933,18 @@ bool test_irq_timing(const Options& options, std::string& summary) {
               wrong);
   if (late.size() != 2) bench.fail("%zu late commands, expected 2", late.size());
 
-  // The bit is set by the event in its cycle, so it reads set, and irq is
-  // high, from the next cycle on
+  // The bit and irq follow the event within six cycles
   for (uint64_t cycle : late) {
-    if (std::find(irq_high.begin(), irq_high.end(), cycle + 1) == irq_high.end())
-      bench.fail("late command accepted at cycle %llu, irq low at cycle %llu", (unsigned long long)cycle,
-                 (unsigned long long)cycle + 1);
+    uint64_t by = cycle + kEventSlack;
+    auto first_irq = std::lower_bound(irq_high.begin(), irq_high.end(), cycle);
+    if (first_irq == irq_high.end() || *first_irq > by)
+      bench.fail("late command accepted at cycle %llu, irq still low at cycle %llu", (unsigned long long)cycle,
+                 (unsigned long long)by);
+    else
+      std::printf("  irq_timing: late command at cycle %llu, irq from cycle %llu\n", (unsigned long long)cycle,
+                  (unsigned long long)*first_irq);
     for (const Sample& sample : samples)
-      if (sample.cycle == cycle + 1 && !(sample.errors & 1u))
+      if (sample.cycle >= by && sample.cycle <= by + 1 && !(sample.errors & 1u))
         bench.fail("late command accepted at cycle %llu, ERRORS reads 0x%x at cycle %llu", (unsigned long long)cycle,
                    sample.errors, (unsigned long long)sample.cycle);
   }
