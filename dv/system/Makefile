@@ -84,7 +84,7 @@ build-pair: $(PAIR_BIN)
 # never stops make, so every run ends and the summary decides. A failing run
 # listed in known_issues.tsv is reported and does not fail the target.
 CASES        := short_z short_x frame_delay result_hold abort abort_sweep active_reset feed_forward soak reset_mid \
-                irq_timing soak_irq
+                irq_timing soak_irq readout_faults
 STREAM_RUNS  := top_stream_z top_stream_x
 BURST_RUNS   := top_burst_z top_burst_x
 CASE_RUNS    := $(addprefix top_,$(CASES))

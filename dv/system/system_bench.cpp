@@ -148,6 +148,45 @@ Experiment plan_experiment(int basis, int mode, const cq::NoisyExperiment& noise
   return exp;
 }
 
+void refill_expected(Experiment& exp) {
+  static const cq::Geometry geo_z(kD, kTypeZ), geo_x(kD, kTypeX);
+  const cq::Geometry* geo[2] = {&geo_z, &geo_x};
+  int opposite = 1 - exp.basis;
+  std::vector<uint8_t> previous_result(kAncillas, 0), previous_outcome(kAncillas, 0), reference(kStabs, 0);
+  for (int t = 0; t < 2; ++t) exp.ideal[t].clear();
+  for (int k = 0; k < exp.rounds; ++k) {
+    std::vector<uint8_t> outcome(kAncillas);
+    for (int i = 0; i < kAncillas; ++i) {
+      bool missing = k < static_cast<int>(exp.missing.size()) && exp.missing[k][i];
+      if (missing) {
+        outcome[i] = previous_outcome[i];
+        if (exp.mode == 1) previous_result[i] ^= outcome[i];
+      } else {
+        uint8_t result = exp.ancilla[k][i];
+        outcome[i] = exp.mode == 1 ? result ^ previous_result[i] : result;
+        previous_result[i] = result;
+      }
+      previous_outcome[i] = outcome[i];
+    }
+    // X ancillas first, then Z ancillas
+    for (int s = 0; s < kStabs; ++s)
+      if (k == 0) reference[s] = outcome[(opposite == kTypeX ? 0 : kStabs) + s];
+    for (int t = 0; t < 2; ++t) {
+      Word word{};
+      int base = t == kTypeX ? 0 : kStabs;
+      for (int s = 0; s < kStabs; ++s) set_word_bit(word, s, outcome[base + s] ^ (t == opposite ? reference[s] : 0));
+      exp.ideal[t].push_back(word);
+    }
+  }
+  std::vector<uint8_t> data = exp.data;
+  for (int t = 0; t < 2; ++t) {
+    if (t == exp.basis)
+      exp.ideal[t].push_back(word_of(geo[t]->syndrome(data)));
+    else
+      exp.ideal[t].push_back(exp.rounds > 0 ? exp.ideal[t].back() : Word{});
+  }
+}
+
 Experiment plan_noisy(int basis, int mode, int rounds, double p, double q, uint64_t seed) {
   static const cq::Geometry geo_z(kD, kTypeZ), geo_x(kD, kTypeX);
   cq::NoisyExperiment noise_z = cq::make_noisy_experiment(geo_z, rounds + 1, p, q, seed * 2 + 1);
@@ -190,6 +229,7 @@ void Fabric::trigger(int kind, int tag, uint64_t now, cq::Rng& rng) {
   Experiment* exp = plan && current_ < static_cast<int>(plan->size()) ? &(*plan)[current_] : nullptr;
   if (!exp || (kind == 1 && exp->answered >= exp->rounds)) {
     ++stray_;
+    exp = nullptr;
   } else if (kind == 1) {
     values = exp->ancilla[exp->answered++];
   } else {
@@ -209,6 +249,29 @@ void Fabric::trigger(int kind, int tag, uint64_t now, cq::Rng& rng) {
       if (values[index]) bits |= 1u << slot;
     }
     beats.push_back(bits | mask << 8 | static_cast<uint32_t>(f) << 16 | static_cast<uint32_t>(tag & 0xff) << 24);
+  }
+  // One result left out, which the sequencer must fill
+  if (exp && drop > 0.0 && rng.chance(drop)) {
+    size_t b = rng.below(static_cast<int>(beats.size()));
+    std::vector<int> set;
+    for (int slot = 0; slot < kFeedSlots; ++slot)
+      if ((beats[b] >> (8 + slot)) & 1u) set.push_back(slot);
+    int slot = set[rng.below(static_cast<int>(set.size()))];
+    int index = static_cast<int>(((beats[b] >> 16) & 0x7f) - first) * kFeedSlots + slot;
+    beats[b] &= ~((1u << slot) | (1u << (8 + slot)));
+    if (((beats[b] >> 8) & 0xff) == 0) beats.erase(beats.begin() + b);
+    if (kind == 1) {
+      int k = exp->answered - 1;
+      if (static_cast<int>(exp->missing.size()) <= k) exp->missing.resize(k + 1, std::vector<uint8_t>(kAncillas, 0));
+      exp->missing[k][index] = 1;
+    } else {
+      if (exp->data_missing.empty()) exp->data_missing.assign(kData, 0);
+      exp->data_missing[index] = 1;
+      exp->data[index] = 0;
+    }
+    ++exp->incomplete_rounds;
+    ++dropped_;
+    refill_expected(*exp);
   }
   for (size_t i = beats.size() - 1; i > 0; --i) std::swap(beats[i], beats[rng.below(static_cast<int>(i) + 1)]);
 
@@ -780,6 +843,7 @@ void Bench::check_result(const ResultSeen& seen) {
   want.valid = !(invalid[0] || invalid[1] || order[0] || order[1]);
   want.aborted = aborted;
   want.basis_x = exp.basis == 1;
+  if (!aborted) want.readout = exp.incomplete_rounds > 0;
   want.rounds = static_cast<int>(log_[kTypeZ].rounds[e].size());
   if (log_[kTypeX].rounds[e].size() != log_[kTypeZ].rounds[e].size())
     fail("experiment %d: %zu rounds to the Z-check decoder, %zu to the X-check decoder", e,
@@ -790,7 +854,7 @@ void Bench::check_result(const ResultSeen& seen) {
          "received)",
          (unsigned long long)seen.cycle, e, (unsigned long long)expected, (unsigned long long)seen.word);
 
-  if (!aborted && want.valid) {
+  if (!aborted && want.valid && exp.incomplete_rounds == 0) {
     ++valid_experiments_;
     if (flip[basis_type] != exp.injected) ++logical_failures_;
   }

@@ -129,7 +129,16 @@ struct Experiment {
   int answered = 0;                                 // syndrome triggers answered
   bool final_answered = false;
   bool abandoned = false;
+
+  // Results the fabric left out: [k][i] as ancilla, and data qubits
+  std::vector<std::vector<uint8_t>> missing;
+  std::vector<uint8_t> data_missing;
+  int incomplete_rounds = 0;
 };
+
+// Rounds each decoder must receive when results are missing, by the fill
+// rules of the Cunningham-QEC Sequencer Specification, section 5
+void refill_expected(Experiment& exp);
 
 Experiment plan_experiment(int basis, int mode, const cq::NoisyExperiment& noise_z,
                            const cq::NoisyExperiment& noise_x, uint64_t seed);
@@ -143,6 +152,7 @@ class Fabric {
   Fabric();
   std::vector<Experiment>* plan = nullptr;
   int latency_low = 200, latency_high = 800;
+  double drop = 0.0;  // chance per readout that one result is left out
 
   void trigger(int kind, int tag, uint64_t now, cq::Rng& rng);
   void drive(Wires& wires, uint64_t now);
@@ -159,6 +169,7 @@ class Fabric {
   int current() const { return current_; }
   uint64_t beats() const { return beats_; }
   uint64_t stray_triggers() const { return stray_; }
+  uint64_t dropped() const { return dropped_; }
   const std::vector<uint64_t>& done_cycles() const { return done_; }  // last beat of each readout, trigger order
 
   static int feedline_of_ancilla(int i) { return i / kFeedSlots; }  // X 0..17, Z 18..35
@@ -176,7 +187,7 @@ class Fabric {
   bool presenting_ = false;
   uint32_t beat_ = 0;
   int beat_readout_ = -1;  // index of the readout whose last beat is presented, else -1
-  uint64_t beats_ = 0, stray_ = 0;
+  uint64_t beats_ = 0, stray_ = 0, dropped_ = 0;
   std::vector<uint64_t> done_;
 };
 

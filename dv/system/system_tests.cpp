@@ -113,7 +113,7 @@ struct Run {
 
 // Checks shared by every test; true when the test passes
 bool verdict(Bench& bench, const SeqCounters& c, int expected_results, bool want_no_failure_logical,
-             std::string& summary, uint32_t decoder_errors_allowed = 0) {
+             std::string& summary, uint32_t decoder_errors_allowed = 0, uint32_t incomplete = 0) {
   bench.final_checks(expected_results);
   if (c.late != bench.late_seen())
     bench.fail("CNT_LATE %u, but %llu commands were accepted off their cycle", c.late,
@@ -122,9 +122,9 @@ bool verdict(Bench& bench, const SeqCounters& c, int expected_results, bool want
     bench.fail("CNT_COMMANDS %u, but %llu commands were accepted", c.commands, (unsigned long long)bench.commands_seen());
   if (c.results != bench.results().size())
     bench.fail("CNT_RESULTS %u, but %zu results were accepted", c.results, bench.results().size());
-  if (c.unexpected || c.duplicate || c.incomplete || c.order)
-    bench.fail("counters: unexpected %u, duplicate %u, incomplete %u, order %u", c.unexpected, c.duplicate,
-               c.incomplete, c.order);
+  if (c.unexpected || c.duplicate || c.incomplete != incomplete || c.order)
+    bench.fail("counters: unexpected %u, duplicate %u, incomplete %u (expected %u), order %u", c.unexpected,
+               c.duplicate, c.incomplete, incomplete, c.order);
   bool timing = false, readout = false;
   for (const ResultSeen& result : bench.results()) {
     timing |= (result.word >> 21) & 1u;
@@ -159,7 +159,7 @@ bool verdict(Bench& bench, const SeqCounters& c, int expected_results, bool want
     bench.fail("%d logical failures in %d valid experiments", bench.logical_failures(), bench.valid_experiments());
   char text[256];
   std::snprintf(text, sizeof(text),
-                "%zu results, %d valid, %d logical failures, %llu commands, %u late, %u slip cycles, %d mismatches%s",
+                "%zu results, %d valid and complete, %d logical failures, %llu commands, %u late, %u slip cycles, %d mismatches%s",
                 bench.results().size(), bench.valid_experiments(), bench.logical_failures(),
                 (unsigned long long)bench.commands_seen(), c.late, c.slip, bench.failures(),
                 bench.model_on() ? ", sequencer model in lockstep" : ", sequencer model not in lockstep");
@@ -953,6 +953,39 @@ bool test_irq_timing(const Options& options, std::string& summary) {
 }
 
 // ============================================================================
+// Results left out by the fabric
+// ============================================================================
+// One result in about a tenth of the readouts never arrives, so its round
+// closes at the deadline with fill values. The rounds each decoder must get
+// are recomputed from the results that were sent.
+bool test_readout_faults(const Options& options, std::string& summary) {
+  uint64_t seed = seed_of(options, 131);
+  Bench bench(options, seed);
+  Run run(bench);
+  cq::Rng rng(seed * 5 + 1);
+  int count = 10;
+  seqasm::Program program;
+  for (int e = 0; e < count; ++e) {
+    int rounds = 2 + rng.below(30);
+    bench.plan.push_back(plan_noisy(e % 2, (e / 2) % 2, rounds, 0.01, 0.01, seed * 100 + e));
+    add_experiment(program, e % 2, (e / 2) % 2, rounds, kPeriod);
+  }
+  program.add(seqasm::halt());
+  bench.fabric.drop = 0.1;
+  run.setup(program);
+  bench.start_run(0);
+  run.wait_results(count, 2000000);
+  SeqCounters c = read_counters(bench);
+  print_counters("readout_faults", c);
+  int flagged = 0;
+  for (const ResultSeen& result : bench.results()) flagged += (result.word >> 22) & 1u;
+  std::printf("  readout_faults: %llu results left out, %d of %d results with the readout flag\n",
+              (unsigned long long)bench.fabric.dropped(), flagged, count);
+  if (bench.fabric.dropped() == 0) bench.fail("no result was left out");
+  return verdict(bench, c, count, true, summary, 0, static_cast<uint32_t>(bench.fabric.dropped()));
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 using TestFn = std::function<bool(const Options&, std::string&)>;
@@ -975,6 +1008,7 @@ const std::map<std::string, TestFn>& tests() {
       {"soak_irq", [](const Options& o, std::string& s) { return test_soak(o, s, true); }},
       {"reset_mid", test_reset_mid},
       {"irq_timing", test_irq_timing},
+      {"readout_faults", test_readout_faults},
   };
   return table;
 }
