@@ -195,3 +195,72 @@ of the specification only, and worked each case by hand.
      - Such a root takes the seed of its lowest boundary edge, as every boundary cluster does (specification 5.1, 7.9).
      - engine ``boundary_roots``, ``random``, ``shapes``
 
+3 Sequencer
+===========
+
+The plan of the sequencer was reviewed in the same way by one reader, who
+found SR-01 to SR-05. Writing the sequencer's specification from the fixed
+plan showed the further faults SQ-01 to SQ-05, each fixed in the
+specification before the units were built. In the last column a name marked
+sequencer is a test of the sequencer's testbench and a name marked system a
+test of the system testbench, both run by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 34 34 16
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-01
+     - high
+     - With a 1,000-cycle timeout, a MEAS that slipped 250 cycles, or a trigger held by ``m_cmd_tready`` for 250 cycles, had its round closed by a deadline counted from the timestamp while results within the fabric's 800-cycle latency were still due. The round was formed from fill values and the real results were dropped.
+     - The deadline starts when the trigger is accepted on ``m_cmd``, reported by the timed queue with its tag (Sequencer Specification 3.3, 4.3).
+     - sequencer ``sr01``
+   * - SR-02
+     - high
+     - A CPLAY on the first readout after reset found the reset value of its latest-result entry with a matching tag and skipped the pulse. With 16-round experiments a condition matched the previous experiment's result of the same tag residue.
+     - Each entry has a valid bit cleared by reset, and a MEAS clears the entries of its tag residue (Sequencer Specification 4.1).
+     - sequencer ``sr02``
+   * - SR-03
+     - high
+     - With the X-check decoder experiments behind, experiment e's corrected logical used the flips of e + 1, and with ``m_result_tready`` low the raw-logical FIFO overflowed.
+     - Summary queues of four per type joined with the raw-logical queue by experiment, ``s_frame_tready`` held low on a full summary queue, raw-logical entries reserved at START (Sequencer Specification 2.4, 7.2).
+     - sequencer ``sr03``, system ``frame_delay`` and ``result_hold``
+   * - SR-04
+     - high
+     - START set program time to now plus lead while the previous experiment's final readout was still queued later, so the next experiment's commands went out late and overlapped it.
+     - START takes the larger of program time and now plus lead (Sequencer Specification 2.1).
+     - sequencer ``sr04``
+   * - SR-05
+     - medium
+     - In basis Z the first X-check round is random, so the X-check decoder saw about 72 defects at round 0 of every experiment.
+     - Round 0 of the type opposite the basis is kept as a reference and XORed into every round of that type, closing rounds included (Sequencer Specification 5.2).
+     - sequencer ``sr05`` and the four ``noise_*`` tests
+   * - SQ-01
+     - high
+     - An abort before the final MEAS needs a closing beat in both FIFOs and a raw-logical entry, and the plan's credit covered neither, so a full FIFO or raw-logical queue would have lost the closing round or the result.
+     - One FIFO entry is held back from credit for the closing beat, and the raw-logical entry is reserved when START executes (Sequencer Specification 2.4, 6).
+     - sequencer ``abort`` and ``prog_errors`` (END without final MEAS)
+   * - SQ-02
+     - high
+     - A final slot whose trigger an abort discarded would complete with fill values, so its data read zero and the closing round added detection events instead of repeating the last round.
+     - A discarded slot forms nothing, and a discarded final slot becomes the experiment's closing entry (Sequencer Specification 5.5, 8.1).
+     - sequencer model self-test; the top-level ``abort`` test draws its abort cycle at random and does not force it onto a queued final trigger
+   * - SQ-03
+     - medium
+     - A BRANCH right after a MEAS read the latest-result table before that MEAS had cleared its tag residue, and took a stale result as known.
+     - A bit condition is not evaluated before the third cycle after the last MEAS, and the clear lands at the end of the cycle after the MEAS (Sequencer Specification 2.4, 4.1).
+     - sequencer ``sr02``, ``branch_bit``
+   * - SQ-04
+     - medium
+     - A branch on the decoded logical after n segments read a running parity that already held later segments when the core arrived late at the BRANCH, so the value depended on timing.
+     - The tracker keeps the parity after each of the first 63 segments, and the condition reads that prefix (Sequencer Specification 2.3, 7.1).
+     - sequencer ``branch_logical``
+   * - SQ-05
+     - medium
+     - Discarding every queued command at an abort withdrew a command that was already presented on ``m_cmd``, against the stream rules.
+     - A command presented when the abort takes effect stays until accepted, and only its slot is discarded (Sequencer Specification 8.1).
+     - sequencer model self-test; the top-level ``abort`` test does not force a presented command at the abort
