@@ -271,12 +271,23 @@ $(MACRO_STUBS): syn/liberty_stubs.py $(ASAP7_RAM_FILES)
 # ============================================================================
 # Tests
 # ============================================================================
+# Each suite ends with its own "N passed, N failed" line. The total adds
+# them up, and a suite that fails without a failed test counts as one.
+TEST_SUITES := dv/model:model-test dv/perf:perf dv:test dv/seq/model:model-test dv/seq:test dv/system:test
+TEST_LOGS   := $(BUILD_DIR)/test
+
 test:
-	$(call require_files,dv/Makefile dv/perf/Makefile)
-	@status=0; \
-	$(MAKE) -C dv/model model-test || status=1; \
-	$(MAKE) -C dv/perf perf || status=1; \
-	$(MAKE) -C dv test || status=1; \
+	$(call require_files,dv/Makefile dv/perf/Makefile dv/model/Makefile dv/seq/Makefile dv/system/Makefile)
+	@mkdir -p $(TEST_LOGS); status=0; passed=0; failed=0; \
+	for suite in $(TEST_SUITES); do \
+	  dir=$${suite%%:*}; target=$${suite##*:}; log=$(TEST_LOGS)/$$(echo $$dir | tr / _).log; \
+	  $(MAKE) -C $$dir $$target 2>&1 | tee $$log; code=$${PIPESTATUS[0]}; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+	  p=$$(echo "$$line" | awk '{print $$1 + 0}'); f=$$(echo "$$line" | awk '{print $$3 + 0}'); \
+	  if [ $$code -ne 0 ] && [ "$$f" -eq 0 ]; then f=1; echo "error: $$dir $$target failed"; fi; \
+	  [ $$code -eq 0 ] || status=1; passed=$$((passed + p)); failed=$$((failed + f)); \
+	done; \
+	echo "test: $$passed passed, $$failed failed"; \
 	exit $$status
 
 model-test:

@@ -31,19 +31,20 @@ Cunningham-QEC Sequencer Interface Specification.
 
 The units are listed in the following table.
 
-===================== ===================== =====================================
-Unit                  Module                Storage
-===================== ===================== =====================================
-Registers             ``cq_seq_regs``       flops
-Program core          ``cq_seq_core``       program RAM 1,024 x 64, one port
-Timed queue           ``cq_seq_timed_queue`` 64 entries of 100 bits, 1R1W RAM
-Collector             ``cq_seq_collect``    map RAM 80 x 88, 1R1W; four round
-                                            slots and 577 latest results in
-                                            flops
-Syndrome former       ``cq_seq_syndrome``   last outcomes and reference, flops
-Round FIFO (two)      ``cq_seq_round_fifo`` 64 x 146, 1R1W RAM
-Frame tracker         ``cq_seq_frame``      frames, snapshots and queues, flops
-===================== ===================== =====================================
+====================== ======================== ==================================
+Unit                   Module                   Storage
+====================== ======================== ==================================
+Registers              ``cq_seq_regs``          flops
+Program core           ``cq_seq_core``          program RAM 1,024 x 64, one port
+Timed queue            ``cq_seq_timed_queue``   64 entries of 100 bits, 1R1W RAM
+Collector              ``cq_seq_collect``,      map RAM 80 x 88, 1R1W; four round
+                       ``cq_seq_result_table``  slots and 577 latest results in
+                                                flops
+Syndrome former        ``cq_seq_syndrome``,     last outcomes and reference, flops
+                       ``cq_seq_parity``
+Round FIFO (two)       ``cq_seq_round_fifo``    64 x 146, 1R1W RAM
+Frame tracker          ``cq_seq_frame``         frames, snapshots and queues, flops
+====================== ======================== ==================================
 
 Time is a free-running 48-bit cycle count, ``now``, which reads 0 in the
 first cycle after reset. Every rule below names cycles on that count. "Before
