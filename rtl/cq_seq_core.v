@@ -730,9 +730,9 @@ module cq_seq_core #(
   // Running drops in the abort or error cycle itself, and the open flag
   // rises in the cycle of the START, both from registered terms only.
   assign running          = running_reg & ~terminate;
-  assign busy             = busy_reg;
+  assign busy             = busy_reg & (unclosed_next != 0);
   assign error_halt       = error_halt_reg;
-  assign exp_open         = (unclosed_reg != 0) | start_go;
+  assign exp_open         = (unclosed_next != 0);
   assign pc               = pc_reg;
   assign experiments      = experiments_reg;
   assign error_pc         = error_pc_reg;

@@ -229,8 +229,10 @@ module cq_seq_core_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     SEQ_EXP_W'(unclosed_reg) == SEQ_EXP_W'(experiments - closed));
 
+  // The flag drops in the cycle the last closing round is written.
   a_open_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) experiments != closed |-> exp_open);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    SEQ_EXP_W'(experiments - closed) > SEQ_EXP_W'(exp_closed) |-> exp_open);
 
   a_join_after_close :
   assert property (@(posedge clk) disable iff (!rst_n) result_joined |-> joined != closed);
