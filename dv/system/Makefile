@@ -6,6 +6,8 @@ ROOT    := $(abspath $(SYS_DIR)/../..)
 BUILD   ?= $(ROOT)/build/system
 SHELL   := /bin/bash
 
+include $(ROOT)/tools/tools.mk
+
 # ----------------------------------------------------------------------------
 # Tools and options
 # ----------------------------------------------------------------------------
@@ -46,6 +48,8 @@ CXX_INCLUDES := -I$(SYS_DIR) -I$(ROOT)/dv/seq/model -I$(ROOT)/dv/seq/tb -I$(ROOT
 
 SYS_BIN  := $(BUILD)/top/Vcq_system_top
 PAIR_BIN := $(BUILD)/pair/Vcq_system_pair
+COV_BIN  := $(BUILD)/cov/Vcq_system_top
+SIM_BIN  := $(BUILD)/sim/Vcq_system_top
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -64,6 +68,24 @@ $(SYS_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_L
 	  -f $(SYS_LIST) $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
 	  > $(BUILD)/top.build.log 2>&1 || (tail -40 $(BUILD)/top.build.log; exit 1)
 
+# The same testbench built by the simulator, whose build folder holds files
+# of its own
+$(SIM_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh \
+            $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(BUILD)/sim
+	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) --top-module cq_system_top --Mdir $(BUILD)/sim \
+	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SYSTEM_SEQ_RTL" \
+	  -f $(SYS_LIST) $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
+	  > $(BUILD)/sim.build.log 2>&1 || (tail -40 $(BUILD)/sim.build.log; exit 1)
+
+# The same build with line coverage, for the coverage report
+$(COV_BIN): $(SYS_BIN)
+	@mkdir -p $(BUILD)/cov
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --coverage-line --top-module cq_system_top --Mdir $(BUILD)/cov \
+	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SYSTEM_SEQ_RTL" \
+	  -f $(SYS_LIST) $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
+	  > $(BUILD)/cov.build.log 2>&1 || (tail -40 $(BUILD)/cov.build.log; exit 1)
+
 # The sequencer model in place of its RTL, driving both decoders
 $(PAIR_BIN): $(call list_files,$(DEC_LIST)) $(SYS_DIR)/cq_system_pair.sv $(DEC_CHECKERS) $(TB_SRCS) $(TB_HDRS) \
              $(MODEL_SRCS) $(MODEL_HDRS)
@@ -73,9 +95,11 @@ $(PAIR_BIN): $(call list_files,$(DEC_LIST)) $(SYS_DIR)/cq_system_pair.sv $(DEC_C
 	  -f $(DEC_LIST) $(SYS_DIR)/cq_system_pair.sv $(DEC_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
 	  > $(BUILD)/pair.build.log 2>&1 || (tail -40 $(BUILD)/pair.build.log; exit 1)
 
-.PHONY: build build-pair
+.PHONY: build build-pair build-cov build-sim
 build: $(SYS_BIN)
+build-sim: $(SIM_BIN)
 build-pair: $(PAIR_BIN)
+build-cov: $(COV_BIN)
 
 # ----------------------------------------------------------------------------
 # Runs
@@ -89,13 +113,14 @@ STREAM_RUNS  := top_stream_z top_stream_x
 BURST_RUNS   := top_burst_z top_burst_x
 CASE_RUNS    := $(addprefix top_,$(CASES))
 PAIR_RUNS    := $(addprefix pair_,$(CASES) stream_z stream_x burst_z burst_x)
+SIM_RUNS     := $(addprefix sim_,$(CASES))
 SOAK_RUNS    := $(foreach s,2 3 4 5 6 7 8 9,top_soak.s$(s) top_abort_sweep.s$(s))
 
 run_base = $(firstword $(subst ., ,$(1)))
 run_seed = $(patsubst s%,%,$(word 2,$(subst ., ,$(1))))
 run_kind = $(word 1,$(subst _, ,$(1)))
 run_test = $(patsubst $(call run_kind,$(1))_%,%,$(call run_base,$(1)))
-run_bin  = $(if $(filter top,$(call run_kind,$(1))),$(SYS_BIN),$(PAIR_BIN))
+run_bin  = $(if $(filter top,$(call run_kind,$(1))),$(SYS_BIN),$(if $(filter sim,$(call run_kind,$(1))),$(SIM_BIN),$(PAIR_BIN)))
 run_args = $(if $(call run_seed,$(1)),+seed=$(call run_seed,$(1)),$(SEED_ARG))
 
 define run_rule
@@ -111,14 +136,14 @@ run-$(1): $(BUILD)/logs/$(1).log
 	@$(SYS_DIR)/summary.sh $$<
 endef
 
-$(foreach r,$(STREAM_RUNS) $(BURST_RUNS) $(CASE_RUNS) $(PAIR_RUNS) $(SOAK_RUNS),$(eval $(call run_rule,$(r))))
+$(foreach r,$(STREAM_RUNS) $(BURST_RUNS) $(CASE_RUNS) $(PAIR_RUNS) $(SOAK_RUNS) $(SIM_RUNS),$(eval $(call run_rule,$(r))))
 
 FORCE:
 
 # ----------------------------------------------------------------------------
 # Entry points
 # ----------------------------------------------------------------------------
-.PHONY: test perf-seq-stream perf-seq-burst test-pair soak clean
+.PHONY: test perf-seq-stream perf-seq-burst test-pair test-sim soak coverage clean
 
 test: $(foreach r,$(CASE_RUNS),$(BUILD)/logs/$(r).log)
 	@$(SYS_DIR)/summary.sh $^
@@ -133,8 +158,25 @@ perf-seq-burst: $(foreach r,$(BURST_RUNS),$(BUILD)/logs/$(r).log)
 soak: $(foreach r,$(SOAK_RUNS),$(BUILD)/logs/$(r).log)
 	@$(SYS_DIR)/summary.sh $^
 
+# The cases on the simulator's build
+test-sim: $(foreach r,$(SIM_RUNS),$(BUILD)/logs/$(r).log)
+	@$(SYS_DIR)/summary.sh $^
+
 test-pair: $(foreach r,$(PAIR_RUNS),$(BUILD)/logs/$(r).log)
 	@$(SYS_DIR)/summary.sh $^
+
+# Line coverage of the sequencer's units over the cases and both targets
+COV_TESTS := $(CASES) stream_z stream_x burst_z burst_x
+coverage: $(COV_BIN)
+	@rm -rf $(BUILD)/cov/runs && mkdir -p $(BUILD)/cov/runs
+	@cd $(BUILD)/cov/runs && for t in $(COV_TESTS); do echo $$t; done | \
+	  xargs -P $(JOBS) -I{} sh -c '$(COV_BIN) $(RUN_FLAGS) +test={} > {}.log 2>&1; echo "exit $$?" >> {}.log'
+	@$(SYS_DIR)/summary.sh $(addprefix $(BUILD)/cov/runs/,$(addsuffix .log,$(COV_TESTS)))
+	@cd $(BUILD)/cov/runs && verilator_coverage --write merged.dat coverage_*.dat
+	@rm -rf $(BUILD)/cov/runs/annotated
+	@cd $(ROOT) && verilator_coverage --annotate-all --annotate $(BUILD)/cov/runs/annotated \
+	  $(BUILD)/cov/runs/merged.dat > /dev/null
+	@$(SYS_DIR)/coverage_lines.sh $(BUILD)/cov/runs/annotated $(BUILD)/cov/runs/merged.dat $(ROOT)/rtl/cq_seq_*.v $(ROOT)/rtl/cq_sequencer.v
 
 clean:
 	rm -rf $(BUILD)

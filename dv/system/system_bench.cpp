@@ -342,6 +342,10 @@ Bench::Bench(const Options& options, uint64_t seed)
 
 Bench::~Bench() {
   if (top_) top_->final();
+#if VM_COVERAGE
+  std::string name = "coverage_" + options_.test + "_" + std::to_string(options_.seed) + ".dat";
+  context_->coveragep()->write(name.c_str());
+#endif
 }
 
 int Bench::assertion_errors() const { return context_->errorCount(); }
