@@ -572,10 +572,11 @@ bool test_active_reset(const Options& options, std::string& summary) {
 }
 
 // ============================================================================
+// Error line for an odd flip parity
+// ============================================================================
 // Seven data errors in a line from the observable's side, which the decoder
 // completes to that side, so the flip parity of the first segment is odd and
 // the corrected logical is still 0.
-// ============================================================================
 Experiment plan_chain(int basis, int rounds, uint64_t seed) {
   static const cq::Geometry geo_z(kD, kTypeZ), geo_x(kD, kTypeX);
   std::vector<std::vector<uint8_t>> data(rounds + 1, std::vector<uint8_t>(kData, 0));
