@@ -43,7 +43,13 @@ ENGINE_UNITS = {
 ENGINE_TEST = "engine_d5z_all"
 TOP_TEST = "top_d5z_all"
 
-# A unit gives at most this many rows to one draw, so the draw spreads.
+# Sequencer units run against the sequencer's own testbench, at D = 17.
+SEQ_PREFIX = "cq_seq_"
+SEQ_TOP = "cq_sequencer"
+SEQ_TEST = "seq_d17_all"
+
+# A unit gives at most this many rows, counted over the whole table, so the
+# draw spreads. A draw over few units can raise it (--max-per-unit).
 MAX_PER_UNIT = 3
 
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "waiver"]
@@ -560,8 +566,25 @@ def shuffle(items, seed, label):
 # ============================================================================
 # Lint of a mutant
 # ============================================================================
-def builds(path, number, new_line):
-    """True when Verilator elaborates the top with the line replaced."""
+def sequencer_unit(unit):
+    return unit.startswith(SEQ_PREFIX) or unit == SEQ_TOP
+
+
+def test_of(unit):
+    if sequencer_unit(unit):
+        return SEQ_TEST
+    return ENGINE_TEST if unit in ENGINE_UNITS else TOP_TEST
+
+
+def lint_top(unit):
+    """Top, file list and parameters that elaborate the unit."""
+    if sequencer_unit(unit):
+        return ["--top-module", SEQ_TOP, "-f", "rtl/cq_sequencer.f"]
+    return ["--top-module", "cq_decoder", "-GD=5", "-f", "rtl/cq_decoder.f"]
+
+
+def builds(path, number, unit, new_line):
+    """True when Verilator elaborates the unit's top with the line replaced."""
     work = tempfile.mkdtemp(prefix="lint_", dir=SCRATCH)
     try:
         shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
@@ -577,12 +600,7 @@ def builds(path, number, new_line):
             "-Wno-fatal",
             "-Wno-lint",
             "-Wno-style",
-            "--top-module",
-            "cq_decoder",
-            "-GD=5",
-            "-f",
-            "rtl/cq_decoder.f",
-        ]
+        ] + lint_top(unit)
         result = subprocess.run(command, cwd=work, capture_output=True, text=True)
         return result.returncode == 0
     finally:
@@ -618,6 +636,8 @@ def main():
     parser.add_argument("--add", action="store_true", help="append to an existing table")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     parser.add_argument("--units", default="", help="comma separated units to draw from, all when empty")
+    parser.add_argument("--max-per-unit", type=int, default=MAX_PER_UNIT, help="rows a unit may hold in the table")
+    parser.add_argument("--jobs", type=int, default=0, help="lint runs at once, one per operator when 0")
     args = parser.parse_args()
     only_units = {name for name in args.units.split(",") if name}
 
@@ -664,7 +684,7 @@ def main():
             if count == want[klass]:
                 break
             candidate = by_key[key]
-            if per_unit.get(candidate.unit, 0) >= MAX_PER_UNIT:
+            if per_unit.get(candidate.unit, 0) >= args.max_per_unit:
                 continue
             # Expression faults first, stuck values only where none applies
             choices = dict(candidate.mutants())
@@ -673,9 +693,13 @@ def main():
                 name for name in operators if name in STUCK
             ]
             chosen = None
-            with concurrent.futures.ThreadPoolExecutor(max_workers=len(operators)) as pool:
+            workers = args.jobs if args.jobs > 0 else len(operators)
+            with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
                 results = list(
-                    pool.map(lambda name: builds(candidate.path, candidate.number, choices[name]), operators)
+                    pool.map(
+                        lambda name: builds(candidate.path, candidate.number, candidate.unit, choices[name]),
+                        operators,
+                    )
                 )
             for name, ok in zip(operators, results):
                 if ok:
@@ -705,18 +729,19 @@ def main():
                 "operator": operator,
                 "old": candidate.text.strip(),
                 "new": new_line.strip(),
-                "test": ENGINE_TEST if candidate.unit in ENGINE_UNITS else TOP_TEST,
+                "test": test_of(candidate.unit),
                 "waiver": "-",
             }
         )
         next_id += 1
 
-    note = "# draw %d: dv/mutants/draw.py --seed %s --count %d%s%s" % (
+    note = "# draw %d: dv/mutants/draw.py --seed %s --count %d%s%s%s" % (
         draw_number,
         args.seed,
         args.count,
         " --add" if existing else "",
         " --units " + ",".join(sorted(only_units)) if only_units else "",
+        " --max-per-unit %d" % args.max_per_unit if args.max_per_unit != MAX_PER_UNIT else "",
     )
     if existing:
         with open(args.table, "a") as handle:
