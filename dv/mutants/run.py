@@ -6,7 +6,8 @@
 copy, by a mismatch, the cycle watchdog, a bound assertion or a crash. A build
 error and a wall-clock time-out are no kill. The test column may name several
 runs joined by + (top_d5z_all+top_d5x_all); any one of them kills the row, each
-judged against its own baseline, and they run in table order."""
+judged against its own baseline, and they run in table order. Sequencer rows
+(seq_d17_all) build through dv/seq/Makefile, the decoder's through dv/Makefile."""
 
 import argparse
 import concurrent.futures
@@ -23,15 +24,29 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), 
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 DV_MAKEFILE = os.path.join(ROOT, "dv", "Makefile")
+SEQ_MAKEFILE = os.path.join(ROOT, "dv", "seq", "Makefile")
 
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "waiver"]
 
-# Binary of each kind of run, as dv/Makefile names them
-BINARIES = {"top": ("top_%s", "Vcq_decoder"), "engine": ("engine_%s", "Vcq_cluster_engine")}
+# Makefile, build folder in the copy and binary of each kind of run
+KINDS = {
+    "top": (DV_MAKEFILE, "dv", "top_%s/Vcq_decoder"),
+    "engine": (DV_MAKEFILE, "dv", "engine_%s/Vcq_cluster_engine"),
+    "seq": (SEQ_MAKEFILE, "seq", "rtl/Vcq_sequencer"),
+}
+
+# dv/seq/Makefile builds the sequencer at its shipped size only.
+SEQ_CONFIGS = {"d17"}
+
+# Units of each block, for --block
+SEQ_PREFIX = "cq_seq_"
+SEQ_TOP = "cq_sequencer"
+BLOCKS = ("decoder", "sequencer")
 
 RESULT_LINE = re.compile(r"^(PASS|FAIL) (\S+)")
 CLOSING_LINE = re.compile(r"^\d+ passed, \d+ failed$")
 REASON_LINE = re.compile(r"(error at cycle.*|watchdog.*|mismatch.*|%Error.*|Assertion failed.*)")
+SEQ_REASON_LINE = re.compile(r"^\s+(MISMATCH .*|\S+ seed \d+ cycle \d+: .*)")
 
 
 # ============================================================================
@@ -68,24 +83,32 @@ def tests_of(row):
 def split_test(name):
     """top_d5z_all gives (top, d5z, all), as the run names of dv/Makefile."""
     parts = name.split("_", 2)
-    if len(parts) != 3 or parts[0] not in BINARIES:
+    if len(parts) != 3 or parts[0] not in KINDS:
         raise SystemExit("error: test %s is not KIND_CONFIG_TEST" % name)
+    if parts[0] == "seq" and parts[1] not in SEQ_CONFIGS:
+        raise SystemExit("error: test %s: the sequencer builds as %s only" % (name, ", ".join(sorted(SEQ_CONFIGS))))
     return parts[0], parts[1], parts[2]
 
 
+def block_of(unit):
+    return "sequencer" if unit.startswith(SEQ_PREFIX) or unit == SEQ_TOP else "decoder"
+
+
 # ============================================================================
-# Build and run through dv/Makefile
+# Build and run through dv/Makefile and dv/seq/Makefile
 # ============================================================================
-def make_variable(name):
-    command = ["make", "-s", "--no-print-directory", "-f", DV_MAKEFILE, "--eval", "print-%: ; $(info $($*))@:", "print-" + name]
+def make_variable(name, makefile=DV_MAKEFILE):
+    command = ["make", "-s", "--no-print-directory", "-f", makefile, "--eval", "print-%: ; $(info $($*))@:", "print-" + name]
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0 or not result.stdout.strip():
-        raise SystemExit("error: cannot read %s from dv/Makefile: %s" % (name, result.stderr.strip()))
+        raise SystemExit(
+            "error: cannot read %s from %s: %s" % (name, os.path.relpath(makefile, ROOT), result.stderr.strip())
+        )
     return result.stdout.strip()
 
 
-def prepare(copy_dir):
-    """A copy of rtl/ beside links to the sources that dv/Makefile reads from ROOT."""
+def prepare(copy_dir, kinds=()):
+    """A copy of rtl/ beside links to the sources that the makefiles read from ROOT."""
     if os.path.exists(copy_dir):
         shutil.rmtree(copy_dir)
     os.makedirs(copy_dir)
@@ -93,22 +116,32 @@ def prepare(copy_dir):
     for name in ("include", "tools"):
         os.symlink(os.path.join(ROOT, name), os.path.join(copy_dir, name))
 
+    # dv/seq/Makefile takes the decoder model's stream sources from ROOT/dv/model.
+    if "seq" in kinds:
+        os.makedirs(os.path.join(copy_dir, "dv"))
+        os.symlink(os.path.join(ROOT, "dv", "model"), os.path.join(copy_dir, "dv", "model"))
+
+
+def kinds_of(names):
+    return {split_test(name)[0] for name in names}
+
 
 def binary_of(copy_dir, kind, config):
-    folder, program = BINARIES[kind]
-    return os.path.join(copy_dir, "dv", folder % config, program)
+    _, folder, program = KINDS[kind]
+    return os.path.join(copy_dir, folder, program % config if "%s" in program else program)
 
 
 def build(copy_dir, kind, config, vflags, timeout):
-    """(ok, message) of one build of the copy through dv/Makefile."""
+    """(ok, message) of one build of the copy through the kind's makefile."""
+    makefile, folder, _ = KINDS[kind]
     target = binary_of(copy_dir, kind, config)
     command = [
         "make",
         "--no-print-directory",
         "-f",
-        DV_MAKEFILE,
+        makefile,
         "ROOT=" + copy_dir,
-        "BUILD=" + os.path.join(copy_dir, "dv"),
+        "BUILD=" + os.path.join(copy_dir, folder),
         "VFLAGS=" + vflags,
         target,
     ]
@@ -161,7 +194,8 @@ def run(copy_dir, kind, config, test, run_flags, timeout, log_name, stop_on=None
                         process.kill()
                         break
                 else:
-                    found = REASON_LINE.search(line)
+                    found = SEQ_REASON_LINE.match(line) if kind == "seq" else None
+                    found = found or REASON_LINE.search(line)
                     current.append(found.group(1).strip()[:160] if found else "")
             code = process.wait()
         finally:
@@ -183,12 +217,19 @@ def run(copy_dir, kind, config, test, run_flags, timeout, log_name, stop_on=None
 def baseline(tests_needed, run_flags, vflags, args):
     """Per test name, the tests that pass on the unchanged RTL, or an error.
 
-    The few baseline builds keep the parallel compile of dv/Makefile."""
+    The few baseline builds keep the parallel compile of their makefiles."""
     copy_dir = os.path.join(WORK, "baseline")
-    prepare(copy_dir)
+    prepare(copy_dir, kinds_of(tests_needed))
     configs = sorted({split_test(name)[:2] for name in tests_needed})
+
+    def build_config(config):
+        kind = config[0]
+        if vflags[kind] is None:
+            return False, missing_makefile(kind)
+        return build(copy_dir, kind, config[1], vflags[kind], args.build_timeout)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(configs))) as pool:
-        builds = dict(zip(configs, pool.map(lambda c: build(copy_dir, c[0], c[1], vflags, args.build_timeout), configs)))
+        builds = dict(zip(configs, pool.map(build_config, configs)))
     passing = {}
     for name in sorted(tests_needed):
         kind, config, test = split_test(name)
@@ -196,7 +237,7 @@ def baseline(tests_needed, run_flags, vflags, args):
         if not ok:
             passing[name] = (None, "baseline does not build: " + message)
             continue
-        status, tests, reasons, reason = run(copy_dir, kind, config, test, run_flags, args.timeout, name + ".log")
+        status, tests, reasons, reason = run(copy_dir, kind, config, test, run_flags[kind], args.timeout, name + ".log")
         good = {test_name for test_name, result in tests.items() if result == "PASS"}
         failing = sorted(test_name for test_name, result in tests.items() if result == "FAIL")
         note = ""
@@ -216,7 +257,7 @@ def mutate(row, run_flags, vflags, passing, args):
     result = dict(row)
     result.update(status="", detail="", seconds=0.0)
     copy_dir = os.path.join(WORK, row["id"])
-    prepare(copy_dir)
+    prepare(copy_dir, kinds_of(tests_of(row)))
 
     # Apply
     path = os.path.join(copy_dir, row["file"])
@@ -250,22 +291,31 @@ def mutate(row, run_flags, vflags, passing, args):
         details = [(name + ": " + v[1]) if several else v[1] for name, v in verdicts if v[0] == status]
         result.update(status=status, detail="; ".join(details))
     if not args.keep:
-        shutil.rmtree(os.path.join(copy_dir, "dv"), ignore_errors=True)
+        for folder in sorted({KINDS[kind][1] for kind in kinds_of(tests_of(row))} | {"dv"}):
+            shutil.rmtree(os.path.join(copy_dir, folder), ignore_errors=True)
     return finish(result, begin)
 
 
 def judge(copy_dir, name, run_flags, vflags, passing, args):
     """(status, detail) of one test of a row on the mutated copy."""
     kind, config, test = split_test(name)
-    ok, message = build(copy_dir, kind, config, vflags, args.build_timeout)
+    if vflags[kind] is None:
+        return "no baseline", missing_makefile(kind)
+    ok, message = build(copy_dir, kind, config, vflags[kind], args.build_timeout)
     if not ok:
+        # A build that fails on the unchanged RTL as well says nothing of the row.
+        good, note = passing.result()[name]
+        if good is None and note.startswith("baseline does not build"):
+            return "no baseline", note
         return "does not build", message
     good, note = passing.result()[name]
     if good is None:
         return "no baseline", note
 
     # Run; a failure seen before a time-out still kills
-    status, tests, reasons, reason = run(copy_dir, kind, config, test, run_flags, args.timeout, name + ".log", good)
+    status, tests, reasons, reason = run(
+        copy_dir, kind, config, test, run_flags[kind], args.timeout, name + ".log", good
+    )
     if status in ("timeout", "stopped"):
         failed = sorted(test_name for test_name in good if tests.get(test_name) == "FAIL")
     else:
@@ -282,6 +332,10 @@ def judge(copy_dir, name, run_flags, vflags, passing, args):
     if status == "crashed":
         return "killed", "simulation crashed, " + reason
     return "survived", "%d tests pass" % len(good)
+
+
+def missing_makefile(kind):
+    return "%s is missing" % os.path.relpath(KINDS[kind][0], ROOT)
 
 
 def finish(result, begin):
@@ -360,6 +414,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="mutants at once")
     parser.add_argument("--only", default="", help="comma separated row ids")
     parser.add_argument("--units", default="", help="comma separated units whose rows run")
+    parser.add_argument("--block", default="", choices=("",) + BLOCKS, help="rows of one block only")
     parser.add_argument("--timeout", type=int, default=180, help="wall-clock seconds of one test run")
     parser.add_argument("--build-timeout", type=int, default=900, help="wall-clock seconds of one build")
     parser.add_argument("--keep", action="store_true", help="keep the build folders of the mutants")
@@ -379,20 +434,32 @@ def main():
     if args.units:
         wanted = set(args.units.split(","))
         rows = [row for row in rows if row["unit"] in wanted]
+    if args.block:
+        rows = [row for row in rows if block_of(row["unit"]) == args.block]
     if not rows:
         print("error: no row selected")
         print("0 passed, 1 failed")
         return 1
 
-    # One build at a time per job, so each build compiles on one core
-    run_flags = make_variable("RUN_FLAGS")
-    vflags = re.sub(r"--build-jobs\s+\d+", "--build-jobs 1", make_variable("VFLAGS"))
+    # One build at a time per job, so each build compiles on one core. A kind
+    # whose makefile is missing has no flags, and its rows have no baseline.
+    needed = {name for row in rows for name in tests_of(row)}
+    run_flags = {}
+    full_vflags = {}
+    vflags = {}
+    for kind in sorted(kinds_of(needed)):
+        makefile = KINDS[kind][0]
+        if not os.path.exists(makefile):
+            run_flags[kind] = full_vflags[kind] = vflags[kind] = None
+            continue
+        run_flags[kind] = make_variable("RUN_FLAGS", makefile)
+        full_vflags[kind] = make_variable("VFLAGS", makefile)
+        vflags[kind] = re.sub(r"--build-jobs\s+\d+", "--build-jobs 1", full_vflags[kind])
     os.makedirs(WORK, exist_ok=True)
 
     # The baseline builds beside the first mutants and is waited for before judging
     with concurrent.futures.ThreadPoolExecutor(max_workers=1) as single:
-        needed = {name for row in rows for name in tests_of(row)}
-        passing = single.submit(baseline, needed, run_flags, make_variable("VFLAGS"), args)
+        passing = single.submit(baseline, needed, run_flags, full_vflags, args)
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
             futures = [pool.submit(mutate, row, run_flags, vflags, passing, args) for row in rows]
             results = []

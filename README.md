@@ -64,7 +64,7 @@ it needs. It runs the first six targets of the following table.
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs at `D = 3` through both Yosys front ends (`formal/`) |
 | `make coverage` | line and branch coverage of the RTL and the cover points of the test plan (`dv/coverage`) |
-| `make mutants` | the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs on copies) |
+| `make mutants` | the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs on copies), the rows of one block with `MUTANT_BLOCK=decoder` or `MUTANT_BLOCK=sequencer` |
 | `make test` | top-level and engine-slice testbenches, the RAM-view test (`dv/Makefile`), the model tests (`dv/model`) and the measured targets (`dv/perf`) |
 | `make synth` | full-size synthesis for ASAP7 at the slow corner, with the macro limits per unit |
 | `make pnr` | layout of each unit at full size, with the report check and equivalence of the routed netlist (`UNIT=NAME` for one unit) |
