@@ -32,7 +32,7 @@ COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "tes
 KINDS = {
     "top": (DV_MAKEFILE, "dv", "top_%s/Vcq_decoder"),
     "engine": (DV_MAKEFILE, "dv", "engine_%s/Vcq_cluster_engine"),
-    "seq": (SEQ_MAKEFILE, "seq", "rtl/Vcq_sequencer"),
+    "seq": (SEQ_MAKEFILE, "dv", "rtl/Vcq_sequencer"),
 }
 
 # dv/seq/Makefile builds the sequencer at its shipped size only.
@@ -107,7 +107,7 @@ def make_variable(name, makefile=DV_MAKEFILE):
     return result.stdout.strip()
 
 
-def prepare(copy_dir, kinds=()):
+def prepare(copy_dir):
     """A copy of rtl/ beside links to the sources that the makefiles read from ROOT."""
     if os.path.exists(copy_dir):
         shutil.rmtree(copy_dir)
@@ -115,11 +115,6 @@ def prepare(copy_dir, kinds=()):
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(copy_dir, "rtl"))
     for name in ("include", "tools"):
         os.symlink(os.path.join(ROOT, name), os.path.join(copy_dir, name))
-
-    # dv/seq/Makefile takes the decoder model's stream sources from ROOT/dv/model.
-    if "seq" in kinds:
-        os.makedirs(os.path.join(copy_dir, "dv"))
-        os.symlink(os.path.join(ROOT, "dv", "model"), os.path.join(copy_dir, "dv", "model"))
 
 
 def kinds_of(names):
@@ -219,7 +214,7 @@ def baseline(tests_needed, run_flags, vflags, args):
 
     The few baseline builds keep the parallel compile of their makefiles."""
     copy_dir = os.path.join(WORK, "baseline")
-    prepare(copy_dir, kinds_of(tests_needed))
+    prepare(copy_dir)
     configs = sorted({split_test(name)[:2] for name in tests_needed})
 
     def build_config(config):
@@ -257,7 +252,7 @@ def mutate(row, run_flags, vflags, passing, args):
     result = dict(row)
     result.update(status="", detail="", seconds=0.0)
     copy_dir = os.path.join(WORK, row["id"])
-    prepare(copy_dir, kinds_of(tests_of(row)))
+    prepare(copy_dir)
 
     # Apply
     path = os.path.join(copy_dir, row["file"])
@@ -291,8 +286,7 @@ def mutate(row, run_flags, vflags, passing, args):
         details = [(name + ": " + v[1]) if several else v[1] for name, v in verdicts if v[0] == status]
         result.update(status=status, detail="; ".join(details))
     if not args.keep:
-        for folder in sorted({KINDS[kind][1] for kind in kinds_of(tests_of(row))} | {"dv"}):
-            shutil.rmtree(os.path.join(copy_dir, folder), ignore_errors=True)
+        shutil.rmtree(os.path.join(copy_dir, "dv"), ignore_errors=True)
     return finish(result, begin)
 
 
