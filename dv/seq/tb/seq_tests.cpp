@@ -1257,6 +1257,77 @@ bool test_reset_mid_experiment(const Options& options, uint64_t seed) {
   return conclude(bench);
 }
 
+// One-cycle reset after a finished program
+bool test_short_reset(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "short_reset", seed);
+  prepare(bench);
+  plan(bench, 0, 1, 6, 0.01, 0.01);
+  Program program;
+  program.experiment(0, 1, 6, 100, kPeriod);
+  program.add(halt());
+  bench.load_program(program);
+  bench.run_program(0);
+  bench.run_apb();
+  bench.finish_program(1, 40000);
+  bench.run_cycles(1000);
+  bench.reset(1);
+  bench.write(seqreg::ROUND_TIMEOUT, kTimeout);
+  plan(bench, 1, 0, 6, 0.01, 0.01);
+  Program second(0x100);
+  second.experiment(1, 0, 6, 100, kPeriod);
+  second.add(halt());
+  bench.load_program(second);
+  bench.run_program(second.base());
+  bench.run_apb();
+  bench.finish_program(1, 40000);
+  return conclude(bench);
+}
+
+// Abort while a command waits on m_cmd_tready, released 0 to 5 cycles after
+// the abort's access cycle, so the acceptance meets the flush
+bool test_abort_held_command(const Options& options, uint64_t seed) {
+  bool ok = true;
+  for (int delay = 0; delay < 6; ++delay) {
+    SeqBench bench(options, "abort_held_command", seed + delay);
+    prepare(bench);
+    plan(bench, 0, 0, 30, 0.01, 0.01);
+    Program program;
+    program.experiment(0, 0, 30, 100, kPeriod);
+    program.add(halt());
+    bench.load_program(program);
+    bench.run_program(0);
+    bench.run_apb();
+    bench.run_cycles(2000);
+    int64_t abort_cycle = -1;
+    bool hold = true;
+    bench.override_inputs = [&](SeqInputs& in) {
+      if (hold && (abort_cycle < 0 || static_cast<int64_t>(bench.now()) < abort_cycle + delay)) {
+        in.m_cmd_tready = false;
+      } else if (hold) {
+        in.m_cmd_tready = true;
+        hold = false;
+      }
+    };
+    bool presented = false;
+    bench.monitors.push_back([&](const SeqInputs& in, const SeqOutputs& out, uint64_t t) {
+      if (abort_cycle < 0 && in.psel && in.penable && in.pwrite && in.paddr == seqreg::CTRL &&
+          (in.pwdata & seqreg::CTRL_ABORT) && out.pready)
+        abort_cycle = static_cast<int64_t>(t);
+      if (out.m_cmd_tvalid && !in.m_cmd_tready) presented = true;
+    });
+    for (int cycle = 0; cycle < 20000 && !presented; ++cycle) bench.run_cycles(1);
+    if (!presented) bench.fail("no command held on m_cmd");
+    bench.run_cycles(2);
+    bench.abort();
+    bench.run_apb();
+    bench.fabric.abandon_experiment();
+    bench.wait_stopped(20000);
+    bench.run_cycles(500);
+    ok &= conclude(bench);
+  }
+  return ok;
+}
+
 // A transfer offered on every input port in the first cycle after reset
 bool test_first_cycle(const Options& options, uint64_t seed) {
   SeqBench bench(options, "first_cycle", seed);
@@ -1644,6 +1715,8 @@ void register_tests() {
   add("cplay_reset", test_cplay_reset);
   add("tag_lap", test_tag_lap);
   add("reset_mid_experiment", test_reset_mid_experiment);
+  add("short_reset", test_short_reset);
+  add("abort_held_command", test_abort_held_command);
   add("first_cycle", test_first_cycle);
   add("sr01", test_sr01);
   add("sr02", test_sr02);
