@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <cstdarg>
+#include <cstring>
 
 #include "cq_regs.h"
 
@@ -147,6 +148,45 @@ Experiment plan_experiment(int basis, int mode, const cq::NoisyExperiment& noise
   return exp;
 }
 
+void refill_expected(Experiment& exp) {
+  static const cq::Geometry geo_z(kD, kTypeZ), geo_x(kD, kTypeX);
+  const cq::Geometry* geo[2] = {&geo_z, &geo_x};
+  int opposite = 1 - exp.basis;
+  std::vector<uint8_t> previous_result(kAncillas, 0), previous_outcome(kAncillas, 0), reference(kStabs, 0);
+  for (int t = 0; t < 2; ++t) exp.ideal[t].clear();
+  for (int k = 0; k < exp.rounds; ++k) {
+    std::vector<uint8_t> outcome(kAncillas);
+    for (int i = 0; i < kAncillas; ++i) {
+      bool missing = k < static_cast<int>(exp.missing.size()) && exp.missing[k][i];
+      if (missing) {
+        outcome[i] = previous_outcome[i];
+        if (exp.mode == 1) previous_result[i] ^= outcome[i];
+      } else {
+        uint8_t result = exp.ancilla[k][i];
+        outcome[i] = exp.mode == 1 ? result ^ previous_result[i] : result;
+        previous_result[i] = result;
+      }
+      previous_outcome[i] = outcome[i];
+    }
+    // X ancillas first, then Z ancillas
+    for (int s = 0; s < kStabs; ++s)
+      if (k == 0) reference[s] = outcome[(opposite == kTypeX ? 0 : kStabs) + s];
+    for (int t = 0; t < 2; ++t) {
+      Word word{};
+      int base = t == kTypeX ? 0 : kStabs;
+      for (int s = 0; s < kStabs; ++s) set_word_bit(word, s, outcome[base + s] ^ (t == opposite ? reference[s] : 0));
+      exp.ideal[t].push_back(word);
+    }
+  }
+  std::vector<uint8_t> data = exp.data;
+  for (int t = 0; t < 2; ++t) {
+    if (t == exp.basis)
+      exp.ideal[t].push_back(word_of(geo[t]->syndrome(data)));
+    else
+      exp.ideal[t].push_back(exp.rounds > 0 ? exp.ideal[t].back() : Word{});
+  }
+}
+
 Experiment plan_noisy(int basis, int mode, int rounds, double p, double q, uint64_t seed) {
   static const cq::Geometry geo_z(kD, kTypeZ), geo_x(kD, kTypeX);
   cq::NoisyExperiment noise_z = cq::make_noisy_experiment(geo_z, rounds + 1, p, q, seed * 2 + 1);
@@ -189,6 +229,7 @@ void Fabric::trigger(int kind, int tag, uint64_t now, cq::Rng& rng) {
   Experiment* exp = plan && current_ < static_cast<int>(plan->size()) ? &(*plan)[current_] : nullptr;
   if (!exp || (kind == 1 && exp->answered >= exp->rounds)) {
     ++stray_;
+    exp = nullptr;
   } else if (kind == 1) {
     values = exp->ancilla[exp->answered++];
   } else {
@@ -209,10 +250,35 @@ void Fabric::trigger(int kind, int tag, uint64_t now, cq::Rng& rng) {
     }
     beats.push_back(bits | mask << 8 | static_cast<uint32_t>(f) << 16 | static_cast<uint32_t>(tag & 0xff) << 24);
   }
+  // One result left out, which the sequencer must fill
+  if (exp && drop > 0.0 && rng.chance(drop)) {
+    size_t b = rng.below(static_cast<int>(beats.size()));
+    std::vector<int> set;
+    for (int slot = 0; slot < kFeedSlots; ++slot)
+      if ((beats[b] >> (8 + slot)) & 1u) set.push_back(slot);
+    int slot = set[rng.below(static_cast<int>(set.size()))];
+    int index = static_cast<int>(((beats[b] >> 16) & 0x7f) - first) * kFeedSlots + slot;
+    beats[b] &= ~((1u << slot) | (1u << (8 + slot)));
+    if (((beats[b] >> 8) & 0xff) == 0) beats.erase(beats.begin() + b);
+    if (kind == 1) {
+      int k = exp->answered - 1;
+      if (static_cast<int>(exp->missing.size()) <= k) exp->missing.resize(k + 1, std::vector<uint8_t>(kAncillas, 0));
+      exp->missing[k][index] = 1;
+    } else {
+      if (exp->data_missing.empty()) exp->data_missing.assign(kData, 0);
+      exp->data_missing[index] = 1;
+      exp->data[index] = 0;
+    }
+    ++exp->incomplete_rounds;
+    ++dropped_;
+    refill_expected(*exp);
+  }
   for (size_t i = beats.size() - 1; i > 0; --i) std::swap(beats[i], beats[rng.below(static_cast<int>(i) + 1)]);
 
   Readout readout;
   readout.ready = now + latency_low + rng.below(latency_high - latency_low + 1);
+  readout.index = static_cast<int>(done_.size());
+  done_.push_back(0);
   readout.beats.assign(beats.begin(), beats.end());
   readouts_.push_back(readout);
 }
@@ -225,6 +291,7 @@ void Fabric::drive(Wires& wires, uint64_t now) {
     if (best != readouts_.end()) {
       beat_ = best->beats.front();
       best->beats.pop_front();
+      beat_readout_ = best->beats.empty() ? best->index : -1;
       if (best->beats.empty()) readouts_.erase(best);
       presenting_ = true;
     }
@@ -233,10 +300,11 @@ void Fabric::drive(Wires& wires, uint64_t now) {
   wires.meas_data = presenting_ ? beat_ : 0x5a5a5a5au;
 }
 
-void Fabric::observe(const Wires& wires) {
+void Fabric::observe(const Wires& wires, uint64_t now) {
   if (presenting_ && wires.meas_ready) {
     presenting_ = false;
     ++beats_;
+    if (beat_readout_ >= 0) done_[beat_readout_] = now;
   }
 }
 
@@ -312,6 +380,18 @@ void Bench::reset(int cycles) {
   for (auto& apb : apb_) apb.reset();
   in_reset_ = false;
   since_reset_ = 0;
+}
+
+// Readouts in flight are dropped with the reset, as the fabric would drop
+// the triggers of a sequencer that was reset
+void Bench::restart(int cycles) {
+  reset(cycles);
+  log_[0] = DecoderLog();
+  log_[1] = DecoderLog();
+  results_.clear();
+  fabric.clear();
+  late_seen_ = commands_seen_ = meas_ready_low_ = 0;
+  logical_failures_ = valid_experiments_ = 0;
 }
 
 // ============================================================================
@@ -483,6 +563,19 @@ void Bench::step() {
   Wires wires;
   drive(wires);
   evaluate(wires);
+  if (since_reset_ >= options_.trace_from && since_reset_ <= options_.trace_to) {
+    std::printf("  trace %llu: cmd %d%d %016llx meas %d%d %08x syn_z %d%d%d%d syn_x %d%d%d%d frame_z %d%d %08x "
+                "frame_x %d%d %08x result %d%d %016llx apb %d%d%d %03x %08x %08x %d%d irq %d%d%d\n",
+                (unsigned long long)since_reset_, wires.cmd_valid, wires.cmd_ready,
+                (unsigned long long)wires.cmd_data, wires.meas_valid, wires.meas_ready, wires.meas_data,
+                wires.syn_valid[0], wires.syn_ready[0], wires.syn_user[0], wires.syn_last[0], wires.syn_valid[1],
+                wires.syn_ready[1], wires.syn_user[1], wires.syn_last[1], wires.frame_valid[0],
+                wires.frame_ready[0], wires.frame_data[0], wires.frame_valid[1], wires.frame_ready[1],
+                wires.frame_data[1], wires.result_valid, wires.result_ready, (unsigned long long)wires.result_data,
+                wires.apb[0].psel, wires.apb[0].penable, wires.apb[0].pwrite, wires.apb[0].paddr, wires.apb[0].pwdata,
+                wires.apb[0].prdata, wires.apb[0].pready, wires.apb[0].pslverr, wires.irq[0], wires.irq[1],
+                wires.irq[2]);
+  }
   observe(wires);
   if (on_cycle) on_cycle(wires, since_reset_);
 
@@ -516,6 +609,14 @@ bool Bench::run_until(const std::function<bool()>& done, uint64_t limit) {
 // ============================================================================
 void Bench::compare_model(const Wires& w, const cqseq::Outputs& model_out) {
   cqseq::Outputs out = model_out;
+  const cqseq::Counters& counters = model_.counters();
+  if (model_.errors() != model_errors_ || std::memcmp(&counters, &model_counters_, sizeof(counters)) != 0) {
+    model_counters_ = counters;
+    model_errors_ = model_.errors();
+    model_event_ = since_reset_;
+    model_event_seen_ = true;
+  }
+  bool in_slack = model_event_seen_ && since_reset_ <= model_event_ + kEventSlack;
   if (options_.selfcheck && out.cmd_tvalid && commands_seen_ == 1) out.cmd_tdata ^= 1u;
   auto mismatch = [&](const char* port, unsigned long long expected, unsigned long long got) {
     ++model_mismatches_;
@@ -551,21 +652,31 @@ void Bench::compare_model(const Wires& w, const cqseq::Outputs& model_out) {
   if (out.pready != apb.pready) mismatch("s_apb_pready", out.pready, apb.pready);
   if (apb.psel && apb.penable) {
     if (out.pslverr != apb.pslverr) mismatch("s_apb_pslverr", out.pslverr, apb.pslverr);
-    if (!apb.pwrite && out.prdata != apb.prdata) {
+    bool counted = apb.paddr == cqseq::REG_ERRORS ||
+                   (apb.paddr >= cqseq::REG_CNT_COMMANDS && apb.paddr <= cqseq::REG_PEAK_FIFO);
+    if (!apb.pwrite && out.prdata != apb.prdata && counted && in_slack) {
+      ++slack_reads_;
+    } else if (!apb.pwrite && out.prdata != apb.prdata) {
       char port[48];
       std::snprintf(port, sizeof(port), "s_apb_prdata of 0x%03x", apb.paddr);
       mismatch(port, out.prdata, apb.prdata);
     }
   }
-  if (out.irq != w.irq[APB_SEQ]) mismatch("irq", out.irq, w.irq[APB_SEQ]);
+  if (out.irq != w.irq[APB_SEQ]) {
+    ++slack_irq_cycles_;
+    if (++irq_differs_ > kEventSlack) mismatch("irq", out.irq, w.irq[APB_SEQ]);
+  } else {
+    irq_differs_ = 0;
+  }
 }
 
 // ============================================================================
 // Monitors
 // ============================================================================
 void Bench::observe(const Wires& w) {
+  wires_ = w;
   if (!w.meas_ready) ++meas_ready_low_;
-  fabric.observe(w);
+  fabric.observe(w, since_reset_);
 
   if (w.cmd_valid && w.cmd_ready) {
     ++commands_seen_;
@@ -732,6 +843,7 @@ void Bench::check_result(const ResultSeen& seen) {
   want.valid = !(invalid[0] || invalid[1] || order[0] || order[1]);
   want.aborted = aborted;
   want.basis_x = exp.basis == 1;
+  if (!aborted) want.readout = exp.incomplete_rounds > 0;
   want.rounds = static_cast<int>(log_[kTypeZ].rounds[e].size());
   if (log_[kTypeX].rounds[e].size() != log_[kTypeZ].rounds[e].size())
     fail("experiment %d: %zu rounds to the Z-check decoder, %zu to the X-check decoder", e,
@@ -742,7 +854,7 @@ void Bench::check_result(const ResultSeen& seen) {
          "received)",
          (unsigned long long)seen.cycle, e, (unsigned long long)expected, (unsigned long long)seen.word);
 
-  if (!aborted && want.valid) {
+  if (!aborted && want.valid && exp.incomplete_rounds == 0) {
     ++valid_experiments_;
     if (flip[basis_type] != exp.injected) ++logical_failures_;
   }
@@ -848,4 +960,7 @@ void Bench::final_checks(int expected_results) {
   if (fabric.stray_triggers()) fail("%llu triggers that no planned round asked for", (unsigned long long)fabric.stray_triggers());
   if (meas_ready_low_) fail("s_meas_tready low in %llu cycles out of reset", (unsigned long long)meas_ready_low_);
   if (assertion_errors()) fail("%d bound checker assertion failures", assertion_errors());
+  if (slack_reads_ || slack_irq_cycles_)
+    std::printf("  model: %llu register reads and %llu cycles of irq differed within the %d-cycle event slack\n",
+                (unsigned long long)slack_reads_, (unsigned long long)slack_irq_cycles_, kEventSlack);
 }

@@ -37,6 +37,7 @@ constexpr int kFrameWords = (kData + 31) / 32;
 constexpr int kQidX       = kData;
 constexpr int kQidZ       = kData + kStabs;
 constexpr int kPeriod     = 400;
+constexpr int kEventSlack = 6;  // cycles a counter, ERRORS bit or irq may follow its event
 
 // Check types, also the index of every per-decoder array
 constexpr int kTypeZ = 0;
@@ -57,6 +58,7 @@ struct Options {
   bool model = true;      // sequencer model in lockstep (RTL build)
   long watchdog = 0;      // cycles, 0 for the test's own limit
   int verbose = 0;
+  uint64_t trace_from = 1, trace_to = 0;  // cycles whose ports are printed
   bool selfcheck = false;  // testbench self-check: corrupt one expected round and one expected frame word
   std::vector<std::string> args;
 };
@@ -127,7 +129,16 @@ struct Experiment {
   int answered = 0;                                 // syndrome triggers answered
   bool final_answered = false;
   bool abandoned = false;
+
+  // Results the fabric left out: [k][i] as ancilla, and data qubits
+  std::vector<std::vector<uint8_t>> missing;
+  std::vector<uint8_t> data_missing;
+  int incomplete_rounds = 0;
 };
+
+// Rounds each decoder must receive when results are missing, by the fill
+// rules of the Cunningham-QEC Sequencer Specification, section 5
+void refill_expected(Experiment& exp);
 
 Experiment plan_experiment(int basis, int mode, const cq::NoisyExperiment& noise_z,
                            const cq::NoisyExperiment& noise_x, uint64_t seed);
@@ -141,16 +152,25 @@ class Fabric {
   Fabric();
   std::vector<Experiment>* plan = nullptr;
   int latency_low = 200, latency_high = 800;
+  double drop = 0.0;  // chance per readout that one result is left out
 
   void trigger(int kind, int tag, uint64_t now, cq::Rng& rng);
   void drive(Wires& wires, uint64_t now);
-  void observe(const Wires& wires);
+  void observe(const Wires& wires, uint64_t now);
   void abandon();  // the current experiment gets no final trigger
   void set_current(int experiment) { current_ = experiment; }
+  void clear() {
+    done_.clear();
+    readouts_.clear();
+    presenting_ = false;
+    current_ = 0;
+  }
   bool idle() const { return readouts_.empty() && !presenting_; }
   int current() const { return current_; }
   uint64_t beats() const { return beats_; }
   uint64_t stray_triggers() const { return stray_; }
+  uint64_t dropped() const { return dropped_; }
+  const std::vector<uint64_t>& done_cycles() const { return done_; }  // last beat of each readout, trigger order
 
   static int feedline_of_ancilla(int i) { return i / kFeedSlots; }  // X 0..17, Z 18..35
   static int feedline_of_data(int q) { return 36 + q / kFeedSlots; }
@@ -159,13 +179,16 @@ class Fabric {
  private:
   struct Readout {
     uint64_t ready = 0;
+    int index = 0;
     std::deque<uint32_t> beats;
   };
   int current_ = 0;
   std::deque<Readout> readouts_;
   bool presenting_ = false;
   uint32_t beat_ = 0;
-  uint64_t beats_ = 0, stray_ = 0;
+  int beat_readout_ = -1;  // index of the readout whose last beat is presented, else -1
+  uint64_t beats_ = 0, stray_ = 0, dropped_ = 0;
+  std::vector<uint64_t> done_;
 };
 
 // ----------------------------------------------------------------------------
@@ -218,6 +241,7 @@ class Bench {
 
   // Cycle
   void reset(int cycles);
+  void restart(int cycles);  // shared reset in mid-traffic, monitors cleared
   void step();
   bool run_until(const std::function<bool()>& done, uint64_t limit);
   uint64_t now() const { return since_reset_; }
@@ -235,6 +259,8 @@ class Bench {
   const DecoderLog& log(int type) const { return log_[type]; }
   const std::vector<ResultSeen>& results() const { return results_; }
   bool streams_idle() const;
+  bool apb_idle(int port) const { return apb_[port].idle(); }
+  const Wires& wires() const { return wires_; }  // ports of the cycle being observed
   uint64_t meas_ready_low() const { return meas_ready_low_; }
   uint64_t late_seen() const { return late_seen_; }
   uint64_t commands_seen() const { return commands_seen_; }
@@ -274,12 +300,25 @@ class Bench {
   ApbMaster apb_[3];
   DecoderLog log_[2];
   std::vector<ResultSeen> results_;
+  Wires wires_;
 
   bool in_reset_ = true;
   uint64_t cycle_ = 0, since_reset_ = 0;
   uint64_t meas_ready_low_ = 0, late_seen_ = 0, commands_seen_ = 0;
   int failures_ = 0, model_mismatches_ = 0, printed_ = 0;
   int logical_failures_ = 0, valid_experiments_ = 0;
+
+  // Counters, ERRORS and irq may follow their event by up to six cycles
+  cqseq::Counters model_counters_{};
+  uint32_t model_errors_ = 0;
+  uint64_t model_event_ = 0;
+  bool model_event_seen_ = false;
+  int irq_differs_ = 0;
+  uint64_t slack_reads_ = 0, slack_irq_cycles_ = 0;
+
+ public:
+  uint64_t slack_reads() const { return slack_reads_; }
+  uint64_t slack_irq_cycles() const { return slack_irq_cycles_; }
 };
 
 // ----------------------------------------------------------------------------

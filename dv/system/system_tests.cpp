@@ -1,6 +1,7 @@
 // ============================================================================
 // system_tests.cpp : system cases and stream and burst targets
 // ============================================================================
+#include <algorithm>
 #include <chrono>
 #include <cstdlib>
 #include <cstring>
@@ -34,6 +35,7 @@ struct SeqCounters {
   uint32_t commands = 0, late = 0, feedback = 0, cond_false = 0, slip = 0, unexpected = 0, duplicate = 0;
   uint32_t incomplete = 0, rounds = 0, results = 0, order = 0, invalid = 0, peak_fifo = 0, errors = 0;
   uint32_t stall[2] = {}, dec_errors[2] = {};
+  uint32_t snap[2][kFrameWords] = {}, snap_exp[2] = {};
   int peak(int type) const { return type == kTypeX ? peak_fifo & 0x7f : (peak_fifo >> 8) & 0x7f; }
 };
 
@@ -53,6 +55,12 @@ SeqCounters read_counters(Bench& bench) {
   bench.read(APB_SEQ, cqseq::REG_CNT_INVALID, &c.invalid);
   bench.read(APB_SEQ, cqseq::REG_PEAK_FIFO, &c.peak_fifo);
   bench.read(APB_SEQ, cqseq::REG_ERRORS, &c.errors);
+  for (int w = 0; w < kFrameWords; ++w) {
+    bench.read(APB_SEQ, cqseq::REG_SNAP_Z + 4 * w, &c.snap[kTypeZ][w]);
+    bench.read(APB_SEQ, cqseq::REG_SNAP_X + 4 * w, &c.snap[kTypeX][w]);
+  }
+  bench.read(APB_SEQ, cqseq::REG_SNAP_Z_EXP, &c.snap_exp[kTypeZ]);
+  bench.read(APB_SEQ, cqseq::REG_SNAP_X_EXP, &c.snap_exp[kTypeX]);
   bench.read(APB_DEC_Z, CQ_REG_CNT_STALL, &c.stall[kTypeZ]);
   bench.read(APB_DEC_X, CQ_REG_CNT_STALL, &c.stall[kTypeX]);
   bench.read(APB_DEC_Z, CQ_REG_ERRORS, &c.dec_errors[kTypeZ]);
@@ -105,7 +113,7 @@ struct Run {
 
 // Checks shared by every test; true when the test passes
 bool verdict(Bench& bench, const SeqCounters& c, int expected_results, bool want_no_failure_logical,
-             std::string& summary, uint32_t decoder_errors_allowed = 0) {
+             std::string& summary, uint32_t decoder_errors_allowed = 0, uint32_t incomplete = 0) {
   bench.final_checks(expected_results);
   if (c.late != bench.late_seen())
     bench.fail("CNT_LATE %u, but %llu commands were accepted off their cycle", c.late,
@@ -114,9 +122,9 @@ bool verdict(Bench& bench, const SeqCounters& c, int expected_results, bool want
     bench.fail("CNT_COMMANDS %u, but %llu commands were accepted", c.commands, (unsigned long long)bench.commands_seen());
   if (c.results != bench.results().size())
     bench.fail("CNT_RESULTS %u, but %zu results were accepted", c.results, bench.results().size());
-  if (c.unexpected || c.duplicate || c.incomplete || c.order)
-    bench.fail("counters: unexpected %u, duplicate %u, incomplete %u, order %u", c.unexpected, c.duplicate,
-               c.incomplete, c.order);
+  if (c.unexpected || c.duplicate || c.incomplete != incomplete || c.order)
+    bench.fail("counters: unexpected %u, duplicate %u, incomplete %u (expected %u), order %u", c.unexpected,
+               c.duplicate, c.incomplete, incomplete, c.order);
   bool timing = false, readout = false;
   for (const ResultSeen& result : bench.results()) {
     timing |= (result.word >> 21) & 1u;
@@ -128,13 +136,30 @@ bool verdict(Bench& bench, const SeqCounters& c, int expected_results, bool want
     if (c.stall[t] != bench.log(t).stall_cycles)
       bench.fail("CNT_STALL of the %s decoder %u, but s_syn was held in %llu cycles", t ? "X-check" : "Z-check",
                  c.stall[t], (unsigned long long)bench.log(t).stall_cycles);
+  // Snapshot of the last experiment whose last segment arrived
+  for (int t = 0; t < 2; ++t) {
+    const DecoderLog& log = bench.log(t);
+    int last = static_cast<int>(log.segments.size()) - 2;
+    uint32_t frame[kFrameWords] = {};
+    uint32_t exp = 0;
+    if (last >= 0) {
+      for (const Segment& segment : log.segments[last])
+        for (int w = 0; w < kFrameWords && w + 1 < static_cast<int>(segment.words.size()); ++w) frame[w] ^= segment.words[w];
+      exp = (static_cast<uint32_t>(last) & 0xffffu) | 1u << 16;
+    }
+    for (int w = 0; w < kFrameWords; ++w)
+      if (c.snap[t][w] != frame[w])
+        bench.fail("SNAP_%s word %d 0x%08x, the frames of experiment %d give 0x%08x", t ? "X" : "Z", w, c.snap[t][w],
+                   last, frame[w]);
+    if (c.snap_exp[t] != exp) bench.fail("SNAP_%s_EXP 0x%x, expected 0x%x", t ? "X" : "Z", c.snap_exp[t], exp);
+  }
   for (int t = 0; t < 2; ++t)
     if (c.dec_errors[t] & ~decoder_errors_allowed) bench.fail("ERRORS of the %s decoder 0x%x", t ? "X-check" : "Z-check", c.dec_errors[t]);
   if (want_no_failure_logical && bench.logical_failures())
     bench.fail("%d logical failures in %d valid experiments", bench.logical_failures(), bench.valid_experiments());
   char text[256];
   std::snprintf(text, sizeof(text),
-                "%zu results, %d valid, %d logical failures, %llu commands, %u late, %u slip cycles, %d mismatches%s",
+                "%zu results, %d valid and complete, %d logical failures, %llu commands, %u late, %u slip cycles, %d mismatches%s",
                 bench.results().size(), bench.valid_experiments(), bench.logical_failures(),
                 (unsigned long long)bench.commands_seen(), c.late, c.slip, bench.failures(),
                 bench.model_on() ? ", sequencer model in lockstep" : ", sequencer model not in lockstep");
@@ -164,8 +189,46 @@ bool test_stream(const Options& options, int basis, std::string& summary) {
   add_experiment(program, basis, 0, rounds, kPeriod);
   program.add(seqasm::halt());
   run.setup(program);
+
+  // Cycle each round is first shown to each decoder, and each result
+  std::vector<uint64_t> shown[2], accepted[2], result_shown;
+  bool showing[2] = {false, false}, result_showing = false;
+  auto record_streams = [&](const Wires& w, uint64_t now) {
+    for (int t = 0; t < 2; ++t) {
+      if (w.syn_valid[t] && !showing[t]) {
+        shown[t].push_back(now);
+        showing[t] = true;
+      }
+      if (w.syn_valid[t] && w.syn_ready[t]) {
+        accepted[t].push_back(now);
+        showing[t] = false;
+      }
+    }
+    if (w.result_valid && !result_showing) result_shown.push_back(now);
+    result_showing = w.result_valid && !w.result_ready;
+  };
+
+  // Triggers one period apart, tags in order, the last one final
+  int triggers = 0;
+  uint64_t previous = 0;
+  bench.on_cycle = [&](const Wires& w, uint64_t now) {
+    record_streams(w, now);
+    if (!(w.cmd_valid && w.cmd_ready)) return;
+    uint64_t word = w.cmd_data;
+    int kind = static_cast<int>(word >> 62), tag = static_cast<int>((word >> 28) & 0xff);
+    uint64_t body = (word >> 36) & 0x3ffffffull;
+    uint64_t stamp = word & 0xfffffffull;
+    bool final_round = triggers == rounds;
+    if (kind != (final_round ? 2 : 1) || tag != (triggers & 0xff) || body != ((0x3ffull << 16) | (0x5aull << 8)) ||
+        (triggers > 0 && stamp != ((previous + kPeriod) & 0xfffffffull)))
+      bench.fail("cycle %llu: trigger %d: m_cmd_tdata 0x%016llx", (unsigned long long)now, triggers,
+                 (unsigned long long)word);
+    previous = stamp;
+    ++triggers;
+  };
   bench.start_run(0);
   run.wait_results(1, static_cast<uint64_t>(rounds + 1) * kPeriod * 4 + 200000);
+  if (triggers != rounds + 1) bench.fail("%d triggers, expected %d", triggers, rounds + 1);
   SeqCounters c = read_counters(bench);
   print_counters("perf-seq-stream", c);
   if (c.late) bench.fail("CNT_LATE %u, target 0", c.late);
@@ -174,6 +237,49 @@ bool test_stream(const Options& options, int basis, std::string& summary) {
 
   const char* name = basis ? "X" : "Z";
   size_t sent = bench.log(kTypeZ).rounds[0].size();
+
+  // Round formation: rounds taken in tag order, so a round can form once
+  // every readout up to its own is complete. Only rounds that find the FIFO
+  // empty are measured.
+  const std::vector<uint64_t>& done = bench.fabric.done_cycles();
+  uint64_t worst_round = 0, complete = 0;
+  int measured = 0;
+  for (size_t k = 0; k < done.size(); ++k) {
+    complete = std::max(complete, done[k]);
+    uint64_t both = 0;
+    bool empty = true;
+    for (int t = 0; t < 2; ++t) {
+      if (k >= shown[t].size()) {
+        empty = false;
+        continue;
+      }
+      both = std::max(both, shown[t][k]);
+      if (k > 0 && accepted[t][k - 1] >= complete) empty = false;
+    }
+    if (!empty) continue;
+    ++measured;
+    worst_round = std::max(worst_round, both - complete);
+  }
+  std::printf("  figure perf-seq-stream basis %s round formation: at most %llu cycles from the last result beat of a "
+              "round to both m_syn_*_tvalid, over %d rounds with empty FIFOs, target 8: %s\n",
+              name, (unsigned long long)worst_round, measured, worst_round <= 8 && measured > 0 ? "PASS" : "FAIL");
+  if (worst_round > 8 || measured == 0) bench.fail("round formation %llu cycles", (unsigned long long)worst_round);
+
+  // Result: from the later last status beat of the two decoders
+  uint64_t last_status = 0;
+  for (int t = 0; t < 2; ++t)
+    if (!bench.log(t).segments[0].empty())
+      last_status = std::max(last_status, bench.log(t).segments[0].back().status_cycle);
+  if (result_shown.size() == 1) {
+    uint64_t latency = result_shown[0] - last_status;
+    std::printf("  figure perf-seq-stream basis %s result: m_result_tvalid %llu cycles after the later last status "
+                "beat, target 16: %s\n",
+                name, (unsigned long long)latency, latency <= 16 ? "PASS" : "FAIL");
+    if (latency > 16) bench.fail("result %llu cycles after the last status beat", (unsigned long long)latency);
+  } else {
+    bench.fail("%zu results shown", result_shown.size());
+  }
+  pass = bench.failures() == 0;
   std::printf("  figure perf-seq-stream basis %s: %d syndrome rounds and the final round at one round per %d cycles, "
               "p = q = %.3f: %zu rounds into each decoder bit-exact with %s, CNT_LATE %u, CNT_SLIP %u, "
               "s_meas_tready low %llu cycles, logical failures %d of %d valid experiments, %llu cycles in %.1f s: %s\n",
@@ -466,6 +572,22 @@ bool test_active_reset(const Options& options, std::string& summary) {
 }
 
 // ============================================================================
+// Seven data errors in a line from the observable's side, which the decoder
+// completes to that side, so the flip parity of the first segment is odd and
+// the corrected logical is still 0.
+// ============================================================================
+Experiment plan_chain(int basis, int rounds, uint64_t seed) {
+  static const cq::Geometry geo_z(kD, kTypeZ), geo_x(kD, kTypeX);
+  std::vector<std::vector<uint8_t>> data(rounds + 1, std::vector<uint8_t>(kData, 0));
+  std::vector<std::vector<uint8_t>> meas(rounds + 1, std::vector<uint8_t>(kStabs, 0));
+  std::vector<std::vector<uint8_t>> chain = data;
+  for (int n = 0; n < 7; ++n) chain[5][basis == 0 ? n * kD + kD / 2 : (kD / 2) * kD + n] = 1;
+  cq::NoisyExperiment noise_z = cq::make_experiment_from_errors(geo_z, basis == 0 ? chain : data, meas);
+  cq::NoisyExperiment noise_x = cq::make_experiment_from_errors(geo_x, basis == 1 ? chain : data, meas);
+  return plan_experiment(basis, 0, noise_z, noise_x, seed);
+}
+
+// ============================================================================
 // Feed-forward on the decoded logical
 // ============================================================================
 bool test_feed_forward(const Options& options, std::string& summary) {
@@ -474,34 +596,47 @@ bool test_feed_forward(const Options& options, std::string& summary) {
   Run run(bench);
   struct Case {
     int basis, segments;
-    bool polarity;
+    bool polarity, chain;
   };
-  const Case cases[] = {{0, 1, false}, {1, 2, true}, {0, 2, false}};
+  const Case cases[] = {{0, 1, false, false}, {1, 2, true, false}, {0, 2, false, false}, {1, 0, false, false},
+                        {0, 1, true, true},   {1, 2, false, true}};
   const int after = 10;
 
+  // A count of n segments branches inside the experiment once the rounds of
+  // segment n - 1's window have gone out. A count of 0 branches after END on
+  // the whole experiment.
   seqasm::Program program;
   int index = 0;
   for (const Case& cs : cases) {
-    int before = (cs.segments % 2 ? cs.segments + 1 : cs.segments + 2) * kD;
-    bench.plan.push_back(plan_noisy(cs.basis, 0, before + after, 0.01, 0.01, seed * 100 + index));
+    int before = cs.segments == 0 ? 2 * kD : (cs.segments % 2 ? cs.segments + 1 : cs.segments + 2) * kD;
+    int rounds = cs.segments == 0 ? before : before + after;
+    bench.plan.push_back(cs.chain ? plan_chain(cs.basis, rounds, seed * 100 + index)
+                                  : plan_noisy(cs.basis, 0, rounds, 0.01, 0.01, seed * 100 + index));
     std::string taken = "taken" + std::to_string(index), next = "next" + std::to_string(index);
     program.add(seqasm::start(kLead, cs.basis, 0));
     program.add(seqasm::loop(before));
     program.add(seqasm::meas(kMeasOffset, false));
     program.add(seqasm::wait(kPeriod));
     program.add(seqasm::endloop());
+    if (cs.segments == 0) {
+      program.add(seqasm::meas(kMeasOffset, true));
+      program.add(seqasm::wait(kPeriod));
+      program.add(seqasm::end());
+    }
     program.add_to(seqasm::branch_logical(0, cs.basis, cs.segments, cs.polarity), taken);
     for (int path = 0; path < 2; ++path) {
       if (path == 1) program.label(taken);
       program.add(seqasm::retime(4));
       program.add(seqasm::play(0, path ? kPathTaken : kPathFall, 0x21, 0x10 + index));
-      program.add(seqasm::loop(after));
-      program.add(seqasm::meas(kMeasOffset, false));
-      program.add(seqasm::wait(kPeriod));
-      program.add(seqasm::endloop());
-      program.add(seqasm::meas(kMeasOffset, true));
-      program.add(seqasm::wait(kPeriod));
-      program.add(seqasm::end());
+      if (cs.segments != 0) {
+        program.add(seqasm::loop(after));
+        program.add(seqasm::meas(kMeasOffset, false));
+        program.add(seqasm::wait(kPeriod));
+        program.add(seqasm::endloop());
+        program.add(seqasm::meas(kMeasOffset, true));
+        program.add(seqasm::wait(kPeriod));
+        program.add(seqasm::end());
+      }
       if (path == 0) program.add_to(seqasm::branch(0), next);
     }
     program.label(next);
@@ -520,9 +655,11 @@ bool test_feed_forward(const Options& options, std::string& summary) {
   bench.on_cycle = [&](const Wires& w, uint64_t now) {
     for (int e = 0; e < index; ++e) {
       const DecoderLog& log = bench.log(cases[e].basis);
-      if (!seen[e].status && static_cast<int>(log.segments.size()) > e &&
-          static_cast<int>(log.segments[e].size()) >= cases[e].segments)
+      if (seen[e].status || static_cast<int>(log.segments.size()) <= e) continue;
+      if (cases[e].segments > 0 && static_cast<int>(log.segments[e].size()) >= cases[e].segments)
         seen[e].status = log.segments[e][cases[e].segments - 1].status_cycle;
+      if (cases[e].segments == 0 && static_cast<int>(log.segments.size()) > e + 1)
+        seen[e].status = log.segments[e].back().status_cycle;
     }
     bool play = w.cmd_valid && (w.cmd_data >> 62) == 0;
     int target = static_cast<int>((w.cmd_data >> 52) & 0x3ff);
@@ -539,23 +676,27 @@ bool test_feed_forward(const Options& options, std::string& summary) {
   print_counters("feed_forward", c);
   bool pass = verdict(bench, c, index, true, summary);
 
+  int odd = 0;
   for (int e = 0; e < index; ++e) {
     const Case& cs = cases[e];
     const DecoderLog& log = bench.log(cs.basis);
     bool parity = false;
     if (static_cast<int>(log.segments.size()) > e)
-      for (int n = 0; n < cs.segments && n < static_cast<int>(log.segments[e].size()); ++n)
+      for (int n = 0; n < static_cast<int>(log.segments[e].size()) && (cs.segments == 0 || n < cs.segments); ++n)
         parity ^= (log.segments[e][n].words.back() >> 16) & 1u;
     int want = parity == cs.polarity;
+    odd += parity;
     if (seen[e].path != want)
       bench.fail("feed-forward %d: path %d, the flips of %d segments give %d", e, seen[e].path, cs.segments, want);
-    std::printf("  figure feed_forward %d: basis %s, BRANCH on the %s decoder after %d segments, polarity %d, %s path, "
+    std::string count = cs.segments ? std::to_string(cs.segments) + " segments" : "the whole experiment (END)";
+    std::printf("  figure feed_forward %d: basis %s, BRANCH on the %s decoder after %s, polarity %d, %s path, "
                 "first command %llu cycles after the status beat (cycle %llu to %llu)\n",
-                e, cs.basis ? "X" : "Z", cs.basis ? "X-check" : "Z-check", cs.segments, cs.polarity,
+                e, cs.basis ? "X" : "Z", cs.basis ? "X-check" : "Z-check", count.c_str(), cs.polarity,
                 seen[e].path == 1 ? "taken" : "fall-through",
                 (unsigned long long)(seen[e].play - seen[e].status), (unsigned long long)seen[e].status,
                 (unsigned long long)seen[e].play);
   }
+  if (odd == 0) bench.fail("no case decided on an odd flip parity");
   return pass && bench.failures() == 0;
 }
 
@@ -621,7 +762,7 @@ bool test_abort_sweep(const Options& options, std::string& summary) {
 // ============================================================================
 // Random traffic with backpressure on every stream
 // ============================================================================
-bool test_soak(const Options& options, std::string& summary) {
+bool test_soak(const Options& options, std::string& summary, bool irq) {
   uint64_t seed = seed_of(options, 101);
   Bench bench(options, seed);
   Run run(bench);
@@ -640,6 +781,10 @@ bool test_soak(const Options& options, std::string& summary) {
   bench.fabric.latency_low = 100 + rng.below(200);
   bench.fabric.latency_high = bench.fabric.latency_low + rng.below(700);
   run.setup(program);
+  if (irq) {
+    bench.write(APB_SEQ, cqseq::REG_IRQ_ENABLE, 0x3ff);
+    bench.settle();
+  }
 
   // Levels held for random spans
   struct Level {
@@ -680,6 +825,167 @@ bool test_soak(const Options& options, std::string& summary) {
 }
 
 // ============================================================================
+// Shared reset in mid-experiment
+// ============================================================================
+// The second experiment runs from the program RAM as loaded before the
+// reset, which reset must keep.
+bool test_reset_mid(const Options& options, std::string& summary) {
+  uint64_t seed = seed_of(options, 111);
+  Bench bench(options, seed);
+  Run run(bench);
+  seqasm::Program program;
+  add_experiment(program, 0, 0, 40, kPeriod);
+  program.add(seqasm::halt());
+  uint32_t second = program.here();
+  add_experiment(program, 1, 1, 20, kPeriod);
+  program.add(seqasm::halt());
+  bench.plan.push_back(plan_noisy(0, 0, 40, 0.01, 0.01, seed * 100));
+  run.setup(program);
+  bench.start_run(0);
+  bench.run_until([&] { return bench.plan[0].answered >= 15; }, 200000);
+  for (int c = 0; c < 150; ++c) bench.step();
+  uint64_t reset_cycle = bench.now();
+  size_t rounds_before = bench.log(kTypeZ).rounds[0].size();
+
+  bench.restart(6);
+  bench.plan.assign(1, plan_noisy(1, 1, 20, 0.01, 0.01, seed * 100 + 1));
+  bench.start_run(second);
+  run.wait_results(1, 200000);
+  SeqCounters c = read_counters(bench);
+  print_counters("reset_mid", c);
+  std::printf("  reset_mid: reset at cycle %llu after %zu rounds into the Z-check decoder, then a second experiment\n",
+              (unsigned long long)reset_cycle, rounds_before);
+  return verdict(bench, c, 1, true, summary);
+}
+
+// ============================================================================
+// Interrupt against ERRORS
+// ============================================================================
+// Two plays share one timestamp, so the second is late and sets ERRORS bit
+// LATE. ERRORS is read in every other cycle and cleared between the two
+// experiments. irq must equal the enabled bits of each read, and both must
+// follow the event within six cycles.
+bool test_irq_timing(const Options& options, std::string& summary) {
+  uint64_t seed = seed_of(options, 121);
+  Bench bench(options, seed);
+  Run run(bench);
+  seqasm::Program program;
+  for (int e = 0; e < 2; ++e) {
+    bench.plan.push_back(plan_noisy(0, 0, 0, 0.01, 0.01, seed * 100 + e));
+    program.add(seqasm::start(kLead + e, 0, 0));
+    program.add(seqasm::play(10, 1, 0x11, 0));
+    program.add(seqasm::play(10, 2, 0x11, 0));
+    program.add(seqasm::meas(40, true));
+    program.add(seqasm::wait(100));
+    program.add(seqasm::end());
+  }
+  program.add(seqasm::halt());
+  run.setup(program);
+  bench.write(APB_SEQ, cqseq::REG_IRQ_ENABLE, 1);
+  bench.settle();
+
+  struct Sample {
+    uint64_t cycle;
+    uint32_t errors;
+    bool irq;
+  };
+  std::vector<Sample> samples;
+  std::vector<uint64_t> late;
+  std::vector<uint64_t> irq_high;
+  bool reading = false, cleared = false;
+  bench.on_cycle = [&](const Wires& w, uint64_t now) {
+    if (w.cmd_valid && w.cmd_ready && (w.cmd_data & 0xfffffffull) != (now & 0xfffffffull)) late.push_back(now);
+    if (w.irq[APB_SEQ]) irq_high.push_back(now);
+    if (!reading || !bench.apb_idle(APB_SEQ)) return;
+    if (!cleared && late.size() == 1 && now > late[0] + 20) {
+      bench.write(APB_SEQ, cqseq::REG_ERRORS, 0x3ff);
+      cleared = true;
+      return;
+    }
+    bench.read(APB_SEQ, cqseq::REG_ERRORS, nullptr);
+  };
+  bench.start_run(0);
+  reading = true;
+  // Reads are taken from the harness's view of each access cycle
+  bench.run_until([&] {
+    const Wires& w = bench.wires();
+    const ApbWires& apb = w.apb[APB_SEQ];
+    if (apb.psel && apb.penable && !apb.pwrite && apb.paddr == cqseq::REG_ERRORS && apb.pready)
+      samples.push_back({bench.now() - 1, apb.prdata, w.irq[APB_SEQ]});
+    return bench.results().size() >= 2;
+  }, 200000);
+  reading = false;
+  run.wait_results(2, 100000);
+  SeqCounters c = read_counters(bench);
+  int wrong = 0, set = 0;
+  for (const Sample& sample : samples) {
+    bool want = sample.errors & 1u;
+    set += want;
+    if (sample.irq != want) {
+      if (wrong++ < 4)
+        bench.fail("cycle %llu: ERRORS reads 0x%x with IRQ_ENABLE 1, irq %d", (unsigned long long)sample.cycle,
+                   sample.errors, sample.irq);
+    }
+  }
+  std::printf("  irq_timing: late commands at");
+  for (uint64_t cycle : late) std::printf(" %llu", (unsigned long long)cycle);
+  std::printf(", %zu ERRORS reads, %d with LATE set, %d with irq unequal to the enabled bits\n", samples.size(), set,
+              wrong);
+  if (late.size() != 2) bench.fail("%zu late commands, expected 2", late.size());
+
+  // The bit and irq follow the event within six cycles
+  for (uint64_t cycle : late) {
+    uint64_t by = cycle + kEventSlack;
+    auto first_irq = std::lower_bound(irq_high.begin(), irq_high.end(), cycle);
+    if (first_irq == irq_high.end() || *first_irq > by)
+      bench.fail("late command accepted at cycle %llu, irq still low at cycle %llu", (unsigned long long)cycle,
+                 (unsigned long long)by);
+    else
+      std::printf("  irq_timing: late command at cycle %llu, irq from cycle %llu\n", (unsigned long long)cycle,
+                  (unsigned long long)*first_irq);
+    for (const Sample& sample : samples)
+      if (sample.cycle >= by && sample.cycle <= by + 1 && !(sample.errors & 1u))
+        bench.fail("late command accepted at cycle %llu, ERRORS reads 0x%x at cycle %llu", (unsigned long long)cycle,
+                   sample.errors, (unsigned long long)sample.cycle);
+  }
+  if (set == 0) bench.fail("no ERRORS read saw LATE set");
+  return verdict(bench, c, 2, true, summary);
+}
+
+// ============================================================================
+// Results left out by the fabric
+// ============================================================================
+// One result in about a tenth of the readouts never arrives, so its round
+// closes at the deadline with fill values. The rounds each decoder must get
+// are recomputed from the results that were sent.
+bool test_readout_faults(const Options& options, std::string& summary) {
+  uint64_t seed = seed_of(options, 131);
+  Bench bench(options, seed);
+  Run run(bench);
+  cq::Rng rng(seed * 5 + 1);
+  int count = 10;
+  seqasm::Program program;
+  for (int e = 0; e < count; ++e) {
+    int rounds = 2 + rng.below(30);
+    bench.plan.push_back(plan_noisy(e % 2, (e / 2) % 2, rounds, 0.01, 0.01, seed * 100 + e));
+    add_experiment(program, e % 2, (e / 2) % 2, rounds, kPeriod);
+  }
+  program.add(seqasm::halt());
+  bench.fabric.drop = 0.1;
+  run.setup(program);
+  bench.start_run(0);
+  run.wait_results(count, 2000000);
+  SeqCounters c = read_counters(bench);
+  print_counters("readout_faults", c);
+  int flagged = 0;
+  for (const ResultSeen& result : bench.results()) flagged += (result.word >> 22) & 1u;
+  std::printf("  readout_faults: %llu results left out, %d of %d results with the readout flag\n",
+              (unsigned long long)bench.fabric.dropped(), flagged, count);
+  if (bench.fabric.dropped() == 0) bench.fail("no result was left out");
+  return verdict(bench, c, count, true, summary, 0, static_cast<uint32_t>(bench.fabric.dropped()));
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 using TestFn = std::function<bool(const Options&, std::string&)>;
@@ -698,7 +1004,11 @@ const std::map<std::string, TestFn>& tests() {
       {"active_reset", test_active_reset},
       {"feed_forward", test_feed_forward},
       {"abort_sweep", test_abort_sweep},
-      {"soak", test_soak},
+      {"soak", [](const Options& o, std::string& s) { return test_soak(o, s, false); }},
+      {"soak_irq", [](const Options& o, std::string& s) { return test_soak(o, s, true); }},
+      {"reset_mid", test_reset_mid},
+      {"irq_timing", test_irq_timing},
+      {"readout_faults", test_readout_faults},
   };
   return table;
 }
@@ -728,6 +1038,11 @@ int main(int argc, char** argv) {
     if (const char* v = value("+model=")) options.model = std::atoi(v) != 0;
     if (const char* v = value("+verbose=")) options.verbose = std::atoi(v);
     if (const char* v = value("+selfcheck=")) options.selfcheck = std::atoi(v) != 0;
+    if (const char* v = value("+trace=")) {
+      char* end = nullptr;
+      options.trace_from = std::strtoull(v, &end, 0);
+      options.trace_to = *end == ':' ? std::strtoull(end + 1, nullptr, 0) : options.trace_from;
+    }
     if (arg == "+list") {
       for (const auto& entry : tests()) std::printf("%s\n", entry.first.c_str());
       return 0;
