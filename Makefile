@@ -87,12 +87,14 @@ endef
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7 lint-v2005-seq \
         $(SEQ_BUILDS:%=lint-verilator-%) $(SEQ_BUILDS:%=lint-slang-%) $(SEQ_BUILDS:%=elab-%) \
-        lint-verilator-seq_asap7 lint-slang-seq_asap7 elab-seq_asap7 synth-seq
+        lint-verilator-seq_asap7 lint-slang-seq_asap7 elab-seq_asap7 synth-seq \
+        perf-seq-stream perf-seq-burst
 
 help:
 	@echo "make lint   Verilator and slang lint of every shipped build, Verible format and lint"
 	@echo "make test   testbenches (dv/Makefile) and the measured targets"
 	@echo "make perf   throughput, latency, burst and low-weight targets at D=17"
+	@echo "make perf-seq-stream, perf-seq-burst  sequencer with two decoders at D=17"
 	@echo "make elab   synthesis lint: latches, loops, undriven and multiple drivers"
 	@echo "make synth  synthesis at D=17 with four engines, ASAP7 slow corner"
 	@echo "make synth-seq  synthesis of the sequencer at D=17, ASAP7 slow corner"
@@ -313,6 +315,11 @@ mutants:
 perf:
 	$(call require_files,dv/perf/Makefile)
 	$(MAKE) -C dv/perf perf
+
+# The sequencer with both decoders: stream and burst targets
+perf-seq-stream perf-seq-burst:
+	$(call require_files,dv/system/Makefile)
+	$(MAKE) -C dv/system $@
 
 perf-%:
 	$(call require_files,dv/perf/Makefile)
