@@ -512,12 +512,15 @@ bool test_abort(const Options& options, std::string& summary) {
 // reset. The latest-result table keeps one result per qubit, so a condition
 // is known only between the arrival of its round and the arrival of the
 // next. With the fabric's 200 to 800 cycles that window exists only for
-// rounds longer than about 1,140 cycles, so this test uses 1,200.
-bool test_active_reset(const Options& options, std::string& summary) {
+// rounds longer than about 1,140 cycles, so the case uses 1,200 and every
+// condition must be known. At 400 cycles (active_reset_400) a condition may
+// be unknown, and each play that is issued must still be right.
+bool test_active_reset(const Options& options, std::string& summary, uint32_t period) {
   uint64_t seed = seed_of(options, 71);
   Bench bench(options, seed);
   Run run(bench);
   int rounds = options.rounds > 0 ? options.rounds : 8;
+  bool all_known = period >= kResetPeriod;
   bench.plan.push_back(plan_noisy(0, 0, rounds, 0.01, 0.01, seed * 100));
 
   auto add_resets = [](seqasm::Program& program) {
@@ -529,22 +532,35 @@ bool test_active_reset(const Options& options, std::string& summary) {
   seqasm::Program program;
   program.add(seqasm::start(kLead, 0, 0));
   program.add(seqasm::meas(kResetMeasOffset, false));
-  program.add(seqasm::wait(kResetPeriod));
+  program.add(seqasm::wait(period));
   program.add(seqasm::loop(rounds - 1));
   add_resets(program);
   program.add(seqasm::meas(kResetMeasOffset, false));
-  program.add(seqasm::wait(kResetPeriod));
+  program.add(seqasm::wait(period));
   program.add(seqasm::endloop());
   add_resets(program);
   program.add(seqasm::meas(kResetMeasOffset, true));
-  program.add(seqasm::wait(kResetPeriod));
+  program.add(seqasm::wait(period));
   program.add(seqasm::end());
   program.add(seqasm::halt());
   run.setup(program);
 
+  // Plays between trigger k and trigger k + 1 act on round k's results
   std::vector<int> plays;
-  bench.on_cycle = [&](const Wires& w, uint64_t) {
-    if (w.cmd_valid && w.cmd_ready && (w.cmd_data >> 62) == 0) plays.push_back(static_cast<int>((w.cmd_data >> 52) & 0x3ff));
+  int triggers = 0, last_target = -1;
+  bench.on_cycle = [&](const Wires& w, uint64_t now) {
+    if (!(w.cmd_valid && w.cmd_ready)) return;
+    if ((w.cmd_data >> 62) != 0) {
+      ++triggers;
+      last_target = -1;
+      return;
+    }
+    int target = static_cast<int>((w.cmd_data >> 52) & 0x3ff);
+    plays.push_back(target);
+    int k = triggers - 1;
+    if (k < 0 || k >= rounds || target >= kAncillas || target <= last_target || !bench.plan[0].ancilla[k][target])
+      bench.fail("cycle %llu: reset play of ancilla %d after trigger %d", (unsigned long long)now, target, triggers);
+    last_target = target;
   };
   bench.start_run(0);
   run.wait_results(1, 2000000);
@@ -556,18 +572,19 @@ bool test_active_reset(const Options& options, std::string& summary) {
     for (int i = 0; i < kAncillas; ++i)
       if (bench.plan[0].ancilla[k][i]) expected.push_back(i);
   uint32_t cplays = static_cast<uint32_t>(rounds * kAncillas);
-  if (plays != expected) {
+  if (all_known && plays != expected) {
     size_t n = 0;
     while (n < plays.size() && n < expected.size() && plays[n] == expected[n]) ++n;
     bench.fail("reset plays: %zu issued, %zu expected, first difference at play %zu", plays.size(), expected.size(), n);
   }
-  if (c.feedback) bench.fail("CNT_FEEDBACK %u, every condition should be known", c.feedback);
-  if (c.cond_false + plays.size() != cplays)
-    bench.fail("CNT_COND_FALSE %u and %zu plays, for %u CPLAYs", c.cond_false, plays.size(), cplays);
+  if (all_known && c.feedback) bench.fail("CNT_FEEDBACK %u, every condition should be known", c.feedback);
+  if (c.cond_false + c.feedback + plays.size() != cplays)
+    bench.fail("CNT_COND_FALSE %u, CNT_FEEDBACK %u and %zu plays, for %u CPLAYs", c.cond_false, c.feedback,
+               plays.size(), cplays);
   bool pass = verdict(bench, c, 1, true, summary);
-  std::printf("  active_reset: %u CPLAYs after %d rounds of %u cycles, %zu issued, %u dropped as condition false, "
-              "CNT_FEEDBACK %u, CNT_LATE %u\n",
-              cplays, rounds, kResetPeriod, plays.size(), c.cond_false, c.feedback, c.late);
+  std::printf("  active_reset: %u CPLAYs after %d rounds of %u cycles, %zu issued of %zu with result 1, %u dropped as "
+              "condition false, %u as feedback late (CNT_FEEDBACK), CNT_LATE %u\n",
+              cplays, rounds, period, plays.size(), expected.size(), c.cond_false, c.feedback, c.late);
   return pass && bench.failures() == 0;
 }
 
@@ -1002,7 +1019,8 @@ const std::map<std::string, TestFn>& tests() {
       {"frame_delay", test_frame_delay},
       {"result_hold", test_result_hold},
       {"abort", test_abort},
-      {"active_reset", test_active_reset},
+      {"active_reset", [](const Options& o, std::string& s) { return test_active_reset(o, s, kResetPeriod); }},
+      {"active_reset_400", [](const Options& o, std::string& s) { return test_active_reset(o, s, kPeriod); }},
       {"feed_forward", test_feed_forward},
       {"abort_sweep", test_abort_sweep},
       {"soak", [](const Options& o, std::string& s) { return test_soak(o, s, false); }},
