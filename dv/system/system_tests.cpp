@@ -1004,6 +1004,71 @@ bool test_readout_faults(const Options& options, std::string& summary) {
 }
 
 // ============================================================================
+// Round FIFO filled to its credit limit
+// ============================================================================
+// The Z-check frame path is held long enough for that decoder's ring to fill
+// and hold s_syn_tready low, so the Z round FIFO fills until MEAS runs out of
+// credit. Commands then slip and go out late, and nothing may be lost. With
+// abort set, the run is aborted once the FIFO holds 62 rounds, and the
+// closing beat must still find its entry.
+bool test_fifo_full(const Options& options, std::string& summary, bool abort) {
+  uint64_t seed = seed_of(options, 141);
+  Bench bench(options, seed);
+  Run run(bench);
+  int rounds = options.rounds > 0 ? options.rounds : 300;
+  bench.plan.push_back(plan_noisy(0, 0, rounds, 0.01, 0.01, seed * 100));
+  bench.plan.push_back(plan_noisy(1, 1, 30, 0.01, 0.01, seed * 100 + 1));
+  seqasm::Program program;
+  add_experiment(program, 0, 0, rounds, kPeriod);
+  program.add(seqasm::halt());
+  uint32_t second = program.here();
+  add_experiment(program, 1, 1, 30, kPeriod);
+  program.add(seqasm::halt());
+  run.setup(program);
+  bench.hold_from[kTypeZ] = 2000;
+  bench.hold_until[kTypeZ] = 2000 + 100000;
+  bench.start_run(0);
+  uint64_t abort_cycle = 0;
+  int occupancy = 0;
+  if (abort) {
+    bench.run_until([&] {
+      if (bench.now() % 64 != 0) return false;
+      occupancy = (bench.read_now(APB_SEQ, cqseq::REG_STATUS) >> 24) & 0x7f;
+      return occupancy >= 62;
+    }, 200000);
+    abort_cycle = bench.now();
+    bench.write(APB_SEQ, cqseq::REG_CTRL, 2);
+    bench.settle();
+    run.wait_results(1, 400000);
+    uint32_t status = 1;
+    bench.run_until([&] {
+      if (bench.now() % 64 != 0) return false;
+      status = bench.read_now(APB_SEQ, cqseq::REG_STATUS);
+      return (status & 3u) == 0 && bench.streams_idle();
+    }, 100000);
+    bench.fabric.abandon();
+    bench.start_run(second);
+    run.wait_results(2, 400000);
+    std::printf("  fifo_full: abort at cycle %llu with FIFO Z occupancy %d, %zu rounds with the closing one into the "
+                "Z-check decoder\n",
+                (unsigned long long)abort_cycle, occupancy, bench.log(kTypeZ).rounds[0].size());
+  } else {
+    run.wait_results(1, static_cast<uint64_t>(rounds) * kPeriod * 4 + 400000);
+  }
+  SeqCounters c = read_counters(bench);
+  print_counters("fifo_full", c);
+  bool timing = !bench.results().empty() && ((bench.results()[0].word >> 21) & 1u);
+  std::printf("  fifo_full: Z-check frames held for 100000 cycles, PEAK_FIFO Z %d, CNT_SLIP %u, CNT_LATE %u, decoder "
+              "CNT_STALL Z %u, result timing flag %d\n",
+              c.peak(kTypeZ), c.slip, c.late, c.stall[kTypeZ], timing);
+  if (c.peak(kTypeZ) < 62) bench.fail("PEAK_FIFO Z %d, the hold should fill the FIFO to its credit", c.peak(kTypeZ));
+  if (!abort && c.slip == 0) bench.fail("no slip, so MEAS never ran out of credit");
+  if (!abort && !timing) bench.fail("the result lacks the timing flag");
+  if (abort && !((bench.results()[0].word >> 19) & 1u)) bench.fail("result 0 lacks the aborted flag");
+  return verdict(bench, c, abort ? 2 : 1, true, summary);
+}
+
+// ============================================================================
 // Test table
 // ============================================================================
 using TestFn = std::function<bool(const Options&, std::string&)>;
@@ -1028,6 +1093,8 @@ const std::map<std::string, TestFn>& tests() {
       {"reset_mid", test_reset_mid},
       {"irq_timing", test_irq_timing},
       {"readout_faults", test_readout_faults},
+      {"fifo_full", [](const Options& o, std::string& s) { return test_fifo_full(o, s, false); }},
+      {"fifo_full_abort", [](const Options& o, std::string& s) { return test_fifo_full(o, s, true); }},
   };
   return table;
 }
