@@ -114,7 +114,7 @@ BURST_RUNS   := top_burst_z top_burst_x
 CASE_RUNS    := $(addprefix top_,$(CASES))
 PAIR_RUNS    := $(addprefix pair_,$(CASES) stream_z stream_x burst_z burst_x)
 SIM_RUNS     := $(addprefix sim_,$(CASES))
-SOAK_RUNS    := $(foreach s,2 3 4 5 6 7 8 9,top_soak.s$(s) top_abort_sweep.s$(s))
+SOAK_RUNS    := $(foreach s,2 3 4 5 6 7 8 9,top_soak.s$(s) top_soak_irq.s$(s) top_abort_sweep.s$(s) top_readout_faults.s$(s))
 
 run_base = $(firstword $(subst ., ,$(1)))
 run_seed = $(patsubst s%,%,$(word 2,$(subst ., ,$(1))))
