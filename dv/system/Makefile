@@ -107,7 +107,7 @@ build-cov: $(COV_BIN)
 # A run is named BUILD_TEST, with .sN for seed N. Each writes its log and
 # never stops make, so every run ends and the summary decides. A failing run
 # listed in known_issues.tsv is reported and does not fail the target.
-CASES        := short_z short_x frame_delay result_hold abort abort_sweep active_reset active_reset_400 feed_forward soak reset_mid \
+CASES        := short_z short_x frame_delay result_hold abort abort_sweep active_reset active_reset_400 active_reset_stall feed_forward soak reset_mid \
                 irq_timing soak_irq readout_faults fifo_full fifo_full_abort
 STREAM_RUNS  := top_stream_z top_stream_x
 BURST_RUNS   := top_burst_z top_burst_x

@@ -514,8 +514,10 @@ bool test_abort(const Options& options, std::string& summary) {
 // next. With the fabric's 200 to 800 cycles that window exists only for
 // rounds longer than about 1,140 cycles, so the case uses 1,200 and every
 // condition must be known. At 400 cycles (active_reset_400) a condition may
-// be unknown, and each play that is issued must still be right.
-bool test_active_reset(const Options& options, std::string& summary, uint32_t period) {
+// be unknown, and each play that is issued must still be right. With stall
+// set, m_cmd_tready drops at random, which delays releases but not the
+// round each condition reads.
+bool test_active_reset(const Options& options, std::string& summary, uint32_t period, bool stall) {
   uint64_t seed = seed_of(options, 71);
   Bench bench(options, seed);
   Run run(bench);
@@ -547,8 +549,15 @@ bool test_active_reset(const Options& options, std::string& summary, uint32_t pe
 
   // Plays between trigger k and trigger k + 1 act on round k's results
   std::vector<int> plays;
-  int triggers = 0, last_target = -1;
+  int triggers = 0, last_target = -1, stall_left = 0;
+  cq::Rng stall_rng(seed * 11 + 5);
   bench.on_cycle = [&](const Wires& w, uint64_t now) {
+    if (stall) {
+      if (--stall_left <= 0) {
+        bench.cmd_ready = !bench.cmd_ready || !stall_rng.chance(0.2);
+        stall_left = bench.cmd_ready ? 1 + stall_rng.below(200) : 1 + stall_rng.below(40);
+      }
+    }
     if (!(w.cmd_valid && w.cmd_ready)) return;
     if ((w.cmd_data >> 62) != 0) {
       ++triggers;
@@ -564,6 +573,8 @@ bool test_active_reset(const Options& options, std::string& summary, uint32_t pe
   };
   bench.start_run(0);
   run.wait_results(1, 2000000);
+  bench.on_cycle = nullptr;
+  bench.cmd_ready = true;
   SeqCounters c = read_counters(bench);
   print_counters("active_reset", c);
 
@@ -1084,8 +1095,9 @@ const std::map<std::string, TestFn>& tests() {
       {"frame_delay", test_frame_delay},
       {"result_hold", test_result_hold},
       {"abort", test_abort},
-      {"active_reset", [](const Options& o, std::string& s) { return test_active_reset(o, s, kResetPeriod); }},
-      {"active_reset_400", [](const Options& o, std::string& s) { return test_active_reset(o, s, kPeriod); }},
+      {"active_reset", [](const Options& o, std::string& s) { return test_active_reset(o, s, kResetPeriod, false); }},
+      {"active_reset_400", [](const Options& o, std::string& s) { return test_active_reset(o, s, kPeriod, false); }},
+      {"active_reset_stall", [](const Options& o, std::string& s) { return test_active_reset(o, s, kResetPeriod, true); }},
       {"feed_forward", test_feed_forward},
       {"abort_sweep", test_abort_sweep},
       {"soak", [](const Options& o, std::string& s) { return test_soak(o, s, false); }},
