@@ -1,14 +1,24 @@
 # Cunningham-QEC
 
-Cunningham-QEC is a streaming parallel-window union-find decoder for one
-stabilizer type of a distance-17 rotated surface-code memory. It takes one
-144-bit syndrome round per microsecond on an AXI4-Stream input, decodes
-overlapping windows on four engines at 400 MHz, and sends in-order
-Pauli-frame corrections, one 289-bit frame delta and a status word per
-segment, on a 32-bit AXI4-Stream output. It is configured over APB.
+Cunningham-QEC holds two blocks of the control ASIC of a superconducting
+quantum computer, for one distance-17 rotated surface-code memory.
 
-This is release 1.0. `make pnr` lays out every unit at 400 MHz with no
-negative slack at either corner, and the known issues below hold no data
+The decoder, `cq_decoder`, is a streaming parallel-window union-find decoder
+for one stabilizer type. It takes one 144-bit syndrome round per microsecond
+on an AXI4-Stream input, decodes overlapping windows on four engines at
+400 MHz, and sends in-order Pauli-frame corrections, one 289-bit frame delta
+and a status word per segment, on a 32-bit AXI4-Stream output. It is
+configured over APB. The chip instantiates it twice, for X and Z checks.
+
+The sequencer, `cq_sequencer`, runs the measurement schedule from a program,
+issues timed commands to the pulse and readout-trigger fabric, forms one
+syndrome round per readout for each of the two decoders, and joins their
+frames into one result per experiment (section Sequencer below).
+
+## Decoder
+
+The decoder is at release 1.0. `make pnr` lays out every unit at 400 MHz with
+no negative slack at either corner, and the known issues below hold no data
 corruption or hang.
 
 ```
@@ -21,7 +31,7 @@ corruption or hang.
  s_apb ─► registers (weights, enable, status, errors, counters) ─► irq
 ```
 
-## Features
+### Features
 
 - Core and seam segments of 17 rounds. A windows (51 rounds) commit their
   core and hand artificial defects to the seams, and B windows commit the
@@ -42,15 +52,66 @@ corruption or hang.
 - Parameters for the code distance (`D`), the check type (`CHECK_TYPE`, Z
   or X), the engine count, the defect limit and the ring depth.
 
+## Sequencer
+
+`cq_sequencer` is the readout and feedback sequencer that produces the two
+decoders' syndrome rounds and consumes their frames. A program core runs
+ahead of real time and pushes timestamped commands into a timed queue, which
+presents each one on `m_cmd` in the cycle of its timestamp. Readout triggers
+carry a round tag, the collector places every returned result into a round
+slot and a table of latest results, the syndrome former sends one round to
+each decoder, and a frame tracker joins both decoders' frames with the raw
+logical of each experiment into a result on `m_result`.
+
+```
+ s_apb ─► regs ─► program RAM ─► core ─► timed queue ─► m_cmd ─► pulse and readout-trigger fabric
+                  map RAM          ▲ ▲        ▲ condition reads                      │
+                                   │ │        │                                      ▼
+ s_meas ─► collector (map, 4 round slots, 577 latest results) ◄──── readout results
+                 │
+                 ▼
+            syndrome former ─► round FIFO X ─► m_syn_x ─► X-check decoder ─► s_frame_x ─┐
+                 │          └► round FIFO Z ─► m_syn_z ─► Z-check decoder ─► s_frame_z ─┤
+                 └── raw logical ──────────────────────────────────────────► frame tracker ─► m_result
+                                                       (commit counts, flips) ─► core
+```
+
+### Features
+
+- A program of up to 1,024 instructions (START, PLAY, CPLAY, MEAS, WAIT,
+  RETIME, two loop levels, BRANCH on a measured bit, on the decoded logical
+  after n segments or always, END, IRQ, HALT), one instruction per cycle,
+  with a 48-bit program time and commands released in the exact cycle of
+  their timestamp from a 64-entry queue.
+- Conditional commands and branches on the latest result of any of the 577
+  qubits, with valid bits and tag residues so that a stale result is never
+  taken as known.
+- Round tags with credit: a MEAS waits for a free round slot and for room in
+  both round FIFOs, so a stalled decoder never causes a loss, and a stall past
+  a trigger's cycle is counted as slip.
+- Collection at one beat per cycle with a programmable feedline map,
+  duplicate and unexpected results dropped and counted, deadlines from
+  trigger acceptance, and fill values that add no detection event.
+- Reset and no-reset ancilla modes, the round-0 reference of the type
+  opposite the basis, final-round parities for bases Z and X, and the raw
+  logical of each experiment.
+- Per-type summary queues joined by experiment number, so one decoder can be
+  several experiments behind the other, and frame snapshots over APB.
+- Abort and program errors close both decoders' streams cleanly with one
+  closing round per type, and the result carries the aborted flag.
+
 ## Documents
 
 | Document | Contents |
 |---|---|
-| `doc/interface.rst` | ports, stream and frame formats, registers, reset |
-| `doc/specification.rst` | geometry, windows, growth, peeling, slots, unit interfaces, RAM map and access schedule, cycle budget |
-| `doc/test_plan.rst` | features, tests and cover points |
+| `doc/interface.rst` | the decoder's ports, stream and frame formats, registers, reset |
+| `doc/specification.rst` | the decoder's geometry, windows, growth, peeling, slots, unit interfaces, RAM map and access schedule, cycle budget |
+| `doc/test_plan.rst` | features, tests and cover points of both blocks |
 | `doc/design_review.rst` | review findings, fixes and the tests that cover them |
 | `include/cq_regs.h` | register header for software |
+| `doc/sequencer_interface.rst` | the sequencer's ports, command, result-beat and result formats, registers, reset |
+| `doc/sequencer_specification.rst` | the sequencer's program semantics and timing, queue, collection, formation, credit, frames and results, abort and errors, unit interfaces |
+| `include/cq_seq_regs.h` | the sequencer's register header for software, with instruction and stream fields |
 | `tools/README.rst` | tool versions and the tool that runs each step |
 
 ## Building and testing
@@ -60,21 +121,31 @@ it needs. It runs the first six targets of the following table.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every shipped build, Verible format and lint of every RTL file, and a Verilog-2005 parse (waivers in `lint/`) |
+| `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks, Verible format and lint of every RTL file, and a Verilog-2005 parse (waivers in `lint/`) |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs at `D = 3` through both Yosys front ends (`formal/`) |
-| `make coverage` | line and branch coverage of the RTL and the cover points of the test plan (`dv/coverage`) |
-| `make mutants` | the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs on copies), the rows of one block with `MUTANT_BLOCK=decoder` or `MUTANT_BLOCK=sequencer` |
-| `make test` | top-level and engine-slice testbenches, the RAM-view test (`dv/Makefile`), the model tests (`dv/model`) and the measured targets (`dv/perf`) |
-| `make synth` | full-size synthesis for ASAP7 at the slow corner, with the macro limits per unit |
+| `make formal` | SymbiYosys proofs of the decoder at `D = 3` through both Yosys front ends (`formal/`) |
+| `make coverage` | line and branch coverage of the decoder's RTL and the cover points of its test plan (`dv/coverage`) |
+| `make mutants` | the mutant table `dv/mutants/mutants.tsv` of both blocks (deliberate test bugs on copies), the rows of one block with `MUTANT_BLOCK=decoder` or `MUTANT_BLOCK=sequencer` |
+| `make test` | the decoder's top-level and engine-slice testbenches, the RAM-view test (`dv/Makefile`), its model tests (`dv/model`) and measured targets (`dv/perf`), the sequencer's model test and testbench (`dv/seq`), and the short cases of the system testbench (`dv/system`), ending with one total line |
+| `make synth` | full-size synthesis of the decoder for ASAP7 at the slow corner, with the macro limits per unit |
+| `make synth-seq` | full-size synthesis of the sequencer for ASAP7 at the slow corner |
+| `make perf-seq-stream`, `make perf-seq-burst` | the sequencer with two decoders at `D = 17`: the stream and burst targets |
 | `make pnr` | layout of each unit at full size, with the report check and equivalence of the routed netlist (`UNIT=NAME` for one unit) |
 | `make gate` | the synthesized decoder: one top-level test bit-exact, and reset from unknown state |
 | `make equiv` | equivalence of the synthesized reorder buffer and edge support with their RTL |
 
-Tests use fixed seeds. The top-level harness checks every segment's frame
-words bit-exact against the reference model, checks zero residual syndrome
-at the end of every experiment, runs the bound SystemVerilog checkers of
-`dv/checkers/` in every build, and starts from random initial state.
+Tests use fixed seeds. The decoder's top-level harness checks every
+segment's frame words bit-exact against the reference model, checks zero
+residual syndrome at the end of every experiment, runs the bound
+SystemVerilog checkers of `dv/checkers/` in every build, and starts from
+random initial state. The sequencer's testbench runs its RTL in lockstep
+with a cycle-level model written from its specification and compares every
+output port in every cycle, with a readout-fabric model, decoder stand-ins
+built on the decoder's model, and the checkers of `dv/seq/checkers/`. The
+system testbench connects the sequencer to two decoders at `D = 17`
+(Z and X checks) and checks every command cycle, every round into each
+decoder, every frame and every result against the models. The sequencer
+builds at `D = 17` only, because its map entries hold 9-bit qubit indexes.
 
 The decoder is past 40,000 cells, so `make pnr` lays it out unit by unit at
 `D = 17` from one `pnr/config.mk` and one SDC (`pnr/units.sdc`): the
@@ -83,6 +154,8 @@ store, the dispatcher and one engine slice (cluster engine with its edge
 support, peeler and macros). The top level only connects these units.
 
 ## Measured results
+
+### Decoder
 
 The figures below were measured on the current design with the default
 seeds. Each names the make target that measured it.
@@ -118,6 +191,25 @@ the equivalence checker proves each routed netlist equal to its RTL.
 | `cq_defect_store` | 5,045.4 | 5,453 | 16 | 429.5 | 25.4 | 1,076.7 | 69.4 |
 | `cq_dispatcher` | 2,450.4 | 19,056 | 0 | 703.1 | 9.5 | 1,239.4 | 26.8 |
 | `cq_cluster_engine` (one slice) | 143,264.8 | 41,464 | 41 | 243.5 | 15.6 | 1,030.3 | 30.3 |
+
+### Sequencer
+
+The sequencer's figures are given in the following table, measured on the
+current design with the default seeds. Each names the make target that
+measured it.
+
+| Target (sequencer plan) | Measured | Make target |
+|---|---|---|
+| Stream at p = q = 1%: 680 syndrome rounds and the final round at one round per 400 cycles into both decoders, `s_meas_tready` never low, zero late commands, zero slips, every round bit-exact | both bases: 681 rounds into each decoder bit-exact with the sequencer model and the injected noise, CNT_LATE 0, CNT_SLIP 0, `s_meas_tready` never low, peak FIFO occupancy 2, the corrected logical equal to the injected error's | `make perf-seq-stream` |
+| Burst: the decoders' 5% burst backpressure absorbed with zero slips, peak FIFO occupancy reported | 100 rounds at 5% on a 1% background, 408 rounds: basis Z peak FIFO occupancy X 49, Z 33, decoder stall cycles Z 17,803 and X 40,695; basis X peak X 36, Z 2, stall cycles X 20,108; CNT_SLIP 0, CNT_LATE 0 and every round delivered in both | `make perf-seq-burst` |
+| Conditional command: a result beat at t conditions a command released at t + 8 | commands released from t + 6 see the result, and a command released at t + 5 is dropped as unknown | `make test` (`dv/seq` `lat_cond`) |
+| Branch on a result: first command of the taken path by t + 16 | t + 11 | `make test` (`dv/seq` `lat_branch`) |
+| Round formation: last result beat at t, both `m_syn_*_tvalid` by t + 8 | t + 6, also at most 6 cycles over 1,299 rounds of the stream runs | `make test` (`dv/seq` `lat_round`), `make perf-seq-stream` |
+| Result: the later last status beat at t, `m_result_tvalid` by t + 16 | t + 4 | `make test` (`dv/seq` `lat_result`), `make perf-seq-stream` |
+| Feed-forward: BRANCH on the decoded logical after n segments | the first command of the path 8 to 10 cycles after the deciding decoder's status beat, both bases | `make test` (`dv/system` `feed_forward`) |
+| 400 MHz at the ASAP7 slow corner | synthesis at full size meets 2.5 ns by the layout estimate (+21.0 ps); the worst path with an ideal clock has +24.0 ps, in the core's program-time add; not laid out | `make synth-seq` |
+| Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 86,794 cells, 13,171 registers, 20,150.5 um2; no divider or latch | `make synth-seq` |
+| Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 equivalent (m61, with its reason in the table) | `make mutants` |
 
 ## Known issues
 
@@ -192,6 +284,37 @@ or a step not yet built.
   because Verilog-2005 has no local parameter there. They repeat the
   formulas of `rtl/cq_defs.vh` under other names, and some headers use
   literal widths for fixed fields. An instance must not override them.
+- The sequencer has no layout, no formal proof and no line or branch
+  coverage yet. The round-slot ordering and the queue's release rule are
+  asserted by its bound checkers in simulation only, and `make pnr`,
+  `make formal` and `make coverage` cover the decoder alone.
+- The sequencer's synthesis meets 2.5 ns with little margin: +21.0 ps by
+  the layout estimate, +24.0 ps on the core's program-time add and +37.1 ps
+  from `m_cmd_tready` through the queue's condition-read select into the
+  latest-result table's read register (`make synth-seq`). No path fails, so
+  none was changed.
+- The sequencer test `clear_race` fails and is listed in
+  `dv/seq/known_failures.txt`. Counted events reach the register block one
+  to four cycles after they happen at the ports, so a CNT_CLEAR written in
+  the cycle of a late command still counts it, and an ERRORS clear in that
+  cycle or the next leaves LATE set, where the Sequencer Interface
+  Specification, section 5.1, drops the count and clears the bit. The same
+  section lets counters, ERRORS and `irq` follow an event within six
+  cycles, and the testbench compares them only once they are stable.
+- Two faults found while specifying the sequencer (SQ-02, a final trigger
+  discarded by an abort, and SQ-05, a command presented when an abort takes
+  effect) are checked directly only by the model's self-test. The
+  top-level `abort` test draws its abort cycle at random, and
+  `abort_held_command` holds a command across the abort.
+- The sequencer builds at `D = 17` only, because its map entries hold
+  9-bit qubit indexes and the collector's widths follow them.
+- The timed queue and the core compare 48-bit times as plain unsigned
+  numbers, so commands scheduled across the wrap of the time count, after
+  2^48 cycles (about 8 days at 400 MHz), are not handled.
+- The sequencer's summary queues have no spare entry. They cannot overflow
+  because a START waits while four experiments are unjoined, which the
+  frame tracker's checker asserts, and no directed test drives that START
+  stall.
 - `make ci` took 33 minutes on an 8-core machine that was running other
   jobs at the start, against the 30-minute aim.
 
