@@ -210,6 +210,7 @@ measured it.
 | 400 MHz at the ASAP7 slow corner | synthesis at full size meets 2.5 ns by the layout estimate (+21.0 ps); the worst path with an ideal clock has +24.0 ps, in the core's program-time add; not laid out | `make synth-seq` |
 | Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 86,794 cells, 13,171 registers, 20,150.5 um2; no divider or latch | `make synth-seq` |
 | Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 equivalent (m61, with its reason in the table) | `make mutants` |
+| Tests | the sequencer's testbench: 57 tests pass, 1 known failure (below); the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` |
 
 ## Known issues
 
@@ -306,6 +307,13 @@ or a step not yet built.
   effect) are checked directly only by the model's self-test. The
   top-level `abort` test draws its abort cycle at random, and
   `abort_held_command` holds a command across the abort.
+- Active reset by CPLAY on the previous round's result works only with
+  rounds longer than the spread of the readout latency. The latest-result
+  table keeps one result per qubit, so a condition on a round is known only
+  between its result's arrival and the arrival of the next round's result
+  for the same ancilla. With a latency of 200 to 800 cycles and 400-cycle
+  rounds, 2,206 of 2,304 such CPLAYs were dropped as feedback late, as the
+  model predicts, so the system case `active_reset` uses 1,200-cycle rounds.
 - The sequencer builds at `D = 17` only, because its map entries hold
   9-bit qubit indexes and the collector's widths follow them.
 - The timed queue and the core compare 48-bit times as plain unsigned
