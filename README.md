@@ -323,7 +323,9 @@ or a step not yet built.
   because a START waits while four experiments are unjoined, which the
   frame tracker's checker asserts, and no directed test drives that START
   stall.
-- `make ci` took 33 minutes on an 8-core machine that was running other
-  jobs at the start, against the 30-minute aim.
+- `make ci` for both blocks took 32 minutes on an idle 8-core machine
+  (`.ci/run` on a clean clone), against the 30-minute aim. The system
+  testbench's build of two decoders and the sequencer takes about four of
+  those minutes.
 
 Tool versions and the tool that runs each step are in `tools/README.rst`.
