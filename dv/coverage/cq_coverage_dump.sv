@@ -1,8 +1,9 @@
 // ============================================================================
 // cq_coverage_dump.sv : coverage file written at the end of each model
 // ============================================================================
-// The testbench makes a new context for every test, so the counts are
+// The testbenches make a new context for every test, so the counts are
 // written from the model's own final block before the context goes away.
+// Exactly one instance is bound per model, by cq_coverage_bind_*.sv.
 
 module cq_coverage_dump;
 
@@ -11,5 +12,3 @@ module cq_coverage_dump;
   final cq_coverage_write();
 
 endmodule
-
-bind cq_decoder cq_coverage_dump u_coverage_dump ();
