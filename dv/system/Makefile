@@ -78,10 +78,12 @@ $(SIM_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_L
 	  -f $(SYS_LIST) $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
 	  > $(BUILD)/sim.build.log 2>&1 || (tail -40 $(BUILD)/sim.build.log; exit 1)
 
-# The same build with line coverage, for the coverage report
-$(COV_BIN): $(SYS_BIN)
+# The same build with line coverage and the cover points, for the coverage
+# report
+$(COV_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh \
+            $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(BUILD)/cov
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --coverage-line --top-module cq_system_top --Mdir $(BUILD)/cov \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --coverage-line --coverage-user --top-module cq_system_top --Mdir $(BUILD)/cov \
 	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SYSTEM_SEQ_RTL" \
 	  -f $(SYS_LIST) $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
 	  > $(BUILD)/cov.build.log 2>&1 || (tail -40 $(BUILD)/cov.build.log; exit 1)
