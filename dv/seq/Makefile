@@ -54,7 +54,7 @@ SEQ_MODEL_SRCS = $(filter-out %_test.cpp %_main.cpp,$(wildcard $(SEQ_DIR)/model/
 SEQ_MODEL_HDRS = $(wildcard $(SEQ_DIR)/model/*.h)
 DEC_MODEL_SRCS := $(DV_DIR)/model/cq_geometry.cpp $(DV_DIR)/model/cq_window.cpp $(DV_DIR)/model/cq_stream.cpp
 DEC_MODEL_HDRS := $(DV_DIR)/model/cq_model.h
-TB_SRCS       := $(addprefix $(SEQ_DIR)/tb/,seq_agents.cpp seq_bench.cpp seq_devices.cpp seq_tests.cpp)
+TB_SRCS       := $(addprefix $(SEQ_DIR)/tb/,seq_agents.cpp seq_bench.cpp seq_devices.cpp seq_tests.cpp seq_tests_cover.cpp)
 TB_HDRS       := $(wildcard $(SEQ_DIR)/tb/*.h)
 
 CXX_INCLUDES  := -I$(SEQ_DIR)/tb -I$(SEQ_DIR)/model -I$(DV_DIR)/model
