@@ -146,6 +146,43 @@ bool test_abort_states(const Options& options, uint64_t seed) {
   return finish(bench);
 }
 
+// Both decoders refuse rounds until 63 rounds are formed. Rounds reserved
+// must be at most 62 for a MEAS to execute, so both FIFOs stop at 63 and the
+// 64th MEAS stalls past its trigger's stamp.
+bool test_fifo_limit(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "fifo_limit", seed);
+  prepare(bench);
+
+  const int rounds = 66;
+  bench.fabric.add_experiment(1, 1, rounds, 0.01, 0.01, bench.rng().next());
+  Program program;
+  program.experiment(1, 1, rounds, 100, kPeriod);
+  program.add(halt());
+  uint64_t begin = bench.now();
+  uint64_t release = begin + 64 * kPeriod + 4000;
+  bench.decoder_x.ready.hold_low(begin, release);
+  bench.decoder_z.ready.hold_low(begin, release);
+  bench.load_program(program);
+  bench.run_program(program.base());
+  bench.run_apb();
+
+  bench.run_cycles(release - 500 - bench.now());
+  if (!bench.stopped()) {
+    uint32_t status = bench.read_now(seqreg::STATUS);
+    uint32_t fifo_x = (status >> 16) & 0x7f, fifo_z = (status >> 24) & 0x7f;
+    if (fifo_x != 63 || fifo_z != 63)
+      bench.fail("FIFO occupancy X " + std::to_string(fifo_x) + " Z " + std::to_string(fifo_z) + ", expected 63 each");
+  }
+  bench.finish_program(1, 80000);
+
+  if (!bench.stopped()) {
+    if (bench.read_now(seqreg::CNT_SLIP) == 0) bench.fail("CNT_SLIP is 0, expected slip cycles");
+    if (bench.results().size() != 1 || !seqreg::result_timing(bench.results()[0].word))
+      bench.fail("the result does not carry the timing flag");
+  }
+  return finish(bench);
+}
+
 // ============================================================================
 // Registration
 // ============================================================================
@@ -155,6 +192,7 @@ struct Registration {
   Registration() {
     add("duplicate_in_beat", test_duplicate_in_beat);
     add("abort_states", test_abort_states);
+    add("fifo_limit", test_fifo_limit);
   }
 
   static void add(const char* name, TestFunction function) {
