@@ -19,9 +19,9 @@ module cq_seq_collect #(
     input  wire                                     map_we,
     input  wire                                     map_re,
     input  wire [                              6:0] map_addr,
-    input  wire [    8 * (2 + $clog2(D * D)) - 1:0] map_wdata,
+    input  wire [                             87:0] map_wdata,
     output wire                                     map_rvalid,
-    output wire [    8 * (2 + $clog2(D * D)) - 1:0] map_rdata,
+    output wire [                             87:0] map_rdata,
     // slot allocation
     input  wire                                     alloc_valid,
     input  wire [                              7:0] alloc_tag,
@@ -160,6 +160,18 @@ module cq_seq_collect #(
   wire                  map_read;
   wire [MAP_ADDR_W-1:0] map_raddr;
   wire [     MAP_W-1:0] map_entry;
+  reg  [     MAP_W-1:0] map_store;
+
+  // Index bits above SEQ_INDEX_W are not stored.
+  always @(*) begin : b_map_store
+    integer field;
+
+    map_store = {MAP_W{1'b0}};
+    for (field = 0; field < LANES; field = field + 1) begin
+      map_store[field*MAP_SLOT_W+:SEQ_INDEX_W]   = map_wdata[field*MAP_FIELD_W+:SEQ_INDEX_W];
+      map_store[field*MAP_SLOT_W+SEQ_INDEX_W+:2] = map_wdata[field*MAP_FIELD_W+MAP_FIELD_ROLE+:2];
+    end
+  end
 
   assign map_read  = (beat_take & beat_in_range) | map_re;
   assign map_raddr = map_re ? map_addr[MAP_ADDR_W-1:0] : beat_feedline[MAP_ADDR_W-1:0];
@@ -175,7 +187,7 @@ module cq_seq_collect #(
       .rdata(map_entry),
       .we   (map_we),
       .waddr(map_addr[MAP_ADDR_W-1:0]),
-      .wdata(map_wdata)
+      .wdata(map_store)
   );
 
   reg                  s1_valid_reg;
@@ -279,8 +291,22 @@ module cq_seq_collect #(
     end
   end
 
+  // Index bits that are not stored read back as zero.
+  reg [MAP_ENTRY_W-1:0] map_fields;
+
+  always @(*) begin : b_map_fields
+    integer field;
+
+    map_fields = {MAP_ENTRY_W{1'b0}};
+    for (field = 0; field < LANES; field = field + 1) begin
+      map_fields[field*MAP_FIELD_W+:SEQ_INDEX_W] = map_rdata_reg[field*MAP_SLOT_W+:SEQ_INDEX_W];
+      map_fields[field*MAP_FIELD_W+MAP_FIELD_ROLE+:2] =
+          map_rdata_reg[field*MAP_SLOT_W+SEQ_INDEX_W+:2];
+    end
+  end
+
   assign map_rvalid = map_rvalid_reg;
-  assign map_rdata  = map_rdata_reg;
+  assign map_rdata  = map_fields;
 
   reg                       s2_valid_reg;
   reg                       s2_live_reg;

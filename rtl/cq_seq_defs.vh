@@ -116,6 +116,11 @@ localparam integer MEAS_TAG_LSB     = 24;
 // ----------------------------------------------------------------------------
 // Map entry, one per feedline slot
 // ----------------------------------------------------------------------------
+// Software sees eight 11-bit slot fields at every D. The RAM keeps the role
+// and the low SEQ_INDEX_W bits of the index.
+localparam integer MAP_FIELD_W      = 11;
+localparam integer MAP_FIELD_ROLE   = 9;
+localparam integer MAP_ENTRY_W      = SEQ_FEED_SLOTS * MAP_FIELD_W;
 localparam integer MAP_SLOT_W       = 2 + SEQ_INDEX_W;
 localparam integer MAP_W            = SEQ_FEED_SLOTS * MAP_SLOT_W;
 
@@ -166,6 +171,7 @@ localparam integer RES_ROUNDS_LSB   = 32;
 // Decoder status word fields
 // ----------------------------------------------------------------------------
 localparam integer FRAME_WORDS      = (SEQ_DATA + 31) / 32;
+localparam integer SNAP_FRAME_WORDS = 10;
 localparam integer FST_INDEX_LSB    = 0;
 localparam integer FST_FLIP         = 16;
 localparam integer FST_VALID        = 17;

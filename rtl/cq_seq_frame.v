@@ -59,7 +59,7 @@ module cq_seq_frame #(
   localparam integer RAW_CNT_W      = $clog2(SEQ_RESULTS + 1);
   localparam integer RESULT_W       = 64;
   localparam integer PENDING_W      = 4;
-  localparam integer SNAP_EXP_WORD  = FRAME_WORDS;
+  localparam integer SNAP_EXP_WORD  = SNAP_FRAME_WORDS;
   localparam integer SNAP_SPAN      = 16 * WORD_W;
 
   // stream index of each type
@@ -223,7 +223,7 @@ module cq_seq_frame #(
       // the first word of an experiment starts from a clear frame
       assign frame_base = frame_reg & {SEQ_DATA{~fresh_reg}};
 
-      // the last word holds only the qubits past the ninth word
+      // the last word holds only the qubits left after the full words
       for (gw = 0; gw < FRAME_WORDS; gw = gw + 1) begin : g_word
         localparam integer LSB = gw * WORD_W;
         localparam integer BITS = (SEQ_DATA - LSB < WORD_W) ? SEQ_DATA - LSB : WORD_W;

@@ -133,7 +133,7 @@ module cq_seq_regs #(
   localparam [ADDR_W-1:0] ADDR_SNAP_X_EXP     = 12'h168;
 
   localparam [DATA_W-1:0] ID_VALUE            = 32'h4353_0100;
-  localparam integer      MAP_TOP_W           = MAP_W - 2 * DATA_W;
+  localparam integer      MAP_TOP_W           = MAP_ENTRY_W - 2 * DATA_W;
   localparam integer      TIMEOUT_RESET       = 1000;
   localparam [SEQ_FEEDLINE_W:0] FEEDLINES     = NUM_FEEDLINES[SEQ_FEEDLINE_W:0];
 
@@ -339,7 +339,7 @@ module cq_seq_regs #(
   reg [        DATA_W-1:0] map_wdata1_reg;
   reg [     MAP_TOP_W-1:0] map_wdata2_reg;
   reg                      map_we_reg;
-  reg [         MAP_W-1:0] map_word_reg;
+  reg [   MAP_ENTRY_W-1:0] map_word_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -349,7 +349,7 @@ module cq_seq_regs #(
       map_wdata1_reg    <= {DATA_W{1'b0}};
       map_wdata2_reg    <= {MAP_TOP_W{1'b0}};
       map_we_reg        <= 1'b0;
-      map_word_reg      <= {MAP_W{1'b0}};
+      map_word_reg      <= {MAP_ENTRY_W{1'b0}};
     end else begin
       map_we_reg <= wr_map_2;
       if (wr_map_addr) begin
@@ -377,14 +377,14 @@ module cq_seq_regs #(
   // The collector answers a map read two cycles later, so the read goes
   // out in the access cycle to be seen by the next access. It is only made
   // while no experiment is open, when the collector's read port is free.
-  wire             map_read_now;
-  wire [MAP_W-1:0] map_word;
+  wire                   map_read_now;
+  wire [MAP_ENTRY_W-1:0] map_word;
 
   assign map_read_now = wr_map_addr & ~exp_open &
                         ({1'b0, s_apb_pwdata[SEQ_FEEDLINE_W-1:0]} < FEEDLINES);
 
   // An address past the last feedline reads zero.
-  assign map_word = map_addr_bad ? {MAP_W{1'b0}} : map_rvalid ? map_rdata : map_word_reg;
+  assign map_word = map_addr_bad ? {MAP_ENTRY_W{1'b0}} : map_rvalid ? map_rdata : map_word_reg;
 
   // ==========================================================================
   // Error flags
@@ -556,7 +556,7 @@ module cq_seq_regs #(
       ADDR_MAP_WDATA2:     read_data[MAP_TOP_W-1:0] = map_wdata2_reg;
       ADDR_MAP_RDATA0:     read_data = map_word[DATA_W-1:0];
       ADDR_MAP_RDATA1:     read_data = map_word[2*DATA_W-1:DATA_W];
-      ADDR_MAP_RDATA2:     read_data[MAP_TOP_W-1:0] = map_word[MAP_W-1:2*DATA_W];
+      ADDR_MAP_RDATA2:     read_data[MAP_TOP_W-1:0] = map_word[MAP_ENTRY_W-1:2*DATA_W];
       default: begin
         if (snap_z_hit | snap_x_hit) begin
           read_data = snap_rdata;

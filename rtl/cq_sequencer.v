@@ -89,9 +89,9 @@ module cq_sequencer #(
   wire                       map_we;
   wire                       map_re;
   wire [ SEQ_FEEDLINE_W-1:0] map_addr;
-  wire [          MAP_W-1:0] map_wdata;
+  wire [    MAP_ENTRY_W-1:0] map_wdata;
   wire                       map_rvalid;
-  wire [          MAP_W-1:0] map_rdata;
+  wire [    MAP_ENTRY_W-1:0] map_rdata;
 
   // time and queue
   wire [     SEQ_TIME_W-1:0] now;
