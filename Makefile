@@ -34,8 +34,10 @@ PARAMS_d5_xcheck := D=5 CHECK_TYPE=1
 SEQ_TOP         := cq_sequencer
 SEQ_LIST        := rtl/cq_sequencer.f
 SEQ_ASAP7_LIST  := rtl/cq_sequencer_asap7.f
-SEQ_BUILDS      := seq_d17
+SEQ_BUILDS      := seq_d17 seq_d3 seq_d5
 PARAMS_seq_d17  := D=17
+PARAMS_seq_d3   := D=3
+PARAMS_seq_d5   := D=5
 
 # ----------------------------------------------------------------------------
 # Open lint tools
@@ -85,7 +87,7 @@ endef
 .PHONY: ci tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal equiv coverage mutants elab synth clean help \
         pnr pnr-unit gate gate-smoke gate-reset \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
-        lint-verilator-asap7 lint-slang-asap7 elab-asap7 lint-v2005-seq \
+        lint-verilator-asap7 lint-slang-asap7 elab-asap7 lint-v2005-seq $(SEQ_BUILDS:%=lint-v2005-%) \
         $(SEQ_BUILDS:%=lint-verilator-%) $(SEQ_BUILDS:%=lint-slang-%) $(SEQ_BUILDS:%=elab-%) \
         lint-verilator-seq_asap7 lint-slang-seq_asap7 elab-seq_asap7 synth-seq \
         perf-seq-stream perf-seq-burst
@@ -126,7 +128,7 @@ tools-check:
 # ============================================================================
 # Lint
 # ============================================================================
-lint: lint-verilator lint-slang lint-format lint-verible lint-v2005 lint-v2005-seq
+lint: lint-verilator lint-slang lint-format lint-verible lint-v2005 $(SEQ_BUILDS:%=lint-v2005-%)
 
 # The RTL is Verilog-2005. Icarus in that mode refuses SystemVerilog while
 # it parses, so the small D = 3 build serves for all of them, because the
@@ -145,14 +147,16 @@ lint-verilator: $(BUILDS:%=lint-verilator-%) lint-verilator-asap7 \
 lint-slang: $(BUILDS:%=lint-slang-%) lint-slang-asap7 \
             $(SEQ_BUILDS:%=lint-slang-%) lint-slang-seq_asap7
 
-lint-v2005-seq:
+lint-v2005-seq: $(SEQ_BUILDS:%=lint-v2005-%)
+
+$(SEQ_BUILDS:%=lint-v2005-%): lint-v2005-%:
 	$(call require_tools,$(IVERILOG))
 	$(call require_files,$(SEQ_LIST))
 	@mkdir -p $(LINT_DIR)
-	@echo "verilog-2005 elaboration seq_d17 ($(PARAMS_seq_d17))"
-	@$(IVERILOG) -g2005 -o /dev/null -s $(SEQ_TOP) -I rtl $(addprefix -P$(SEQ_TOP).,$(PARAMS_seq_d17)) \
-	  $$(grep '^rtl/.*\.v$$' $(SEQ_LIST)) > $(LINT_DIR)/v2005_seq_d17.log 2>&1 \
-	  || { cat $(LINT_DIR)/v2005_seq_d17.log; exit 1; }
+	@echo "verilog-2005 elaboration $* ($(PARAMS_$*))"
+	@$(IVERILOG) -g2005 -o /dev/null -s $(SEQ_TOP) -I rtl $(addprefix -P$(SEQ_TOP).,$(PARAMS_$*)) \
+	  $$(grep '^rtl/.*\.v$$' $(SEQ_LIST)) > $(LINT_DIR)/v2005_$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/v2005_$*.log; exit 1; }
 
 $(SEQ_BUILDS:%=lint-verilator-%): lint-verilator-%:
 	$(call require_tools,$(VERILATOR))
