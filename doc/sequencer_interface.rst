@@ -5,27 +5,43 @@ Cunningham-QEC Sequencer Interface Specification
 1 Overview
 ==========
 
-``cq_sequencer`` runs the measurement schedule of one distance-17 rotated
-surface-code patch from a program. It sends timed commands to the pulse and
-readout-trigger fabric on ``m_cmd``, collects the discriminated results on
+``cq_sequencer`` runs the measurement schedule of one rotated surface-code
+patch of distance ``D`` from a program. It sends timed commands to the pulse
+and readout-trigger fabric on ``m_cmd``, collects the discriminated results on
 ``s_meas``, sends one syndrome round per readout to each of the two decoders
 on ``m_syn_x`` and ``m_syn_z``, takes their frames back on ``s_frame_x`` and
 ``s_frame_z``, and sends one result per experiment on ``m_result``. It is
 programmed and observed over an APB4 slave. All ports are sampled on the
 rising edge of ``clk``. Program semantics and timing are given in the
-Cunningham-QEC Sequencer Specification. Widths are for ``D = 17``.
+Cunningham-QEC Sequencer Specification.
 
-The patch has 577 qubits. Data qubits are numbered row-major from 0 to 288,
-and the stabilizers of each type row-major from 0 to 143, as in the decoder.
-Conditions name a qubit by its identifier (QID) in the following table.
+The parameter ``D`` (default 17) takes the values 3, 5 and 17. The chip uses
+``D = 17``, and the smaller builds serve the proofs and the tests. The sizes
+that follow from ``D`` are listed in the following table. Figures given
+elsewhere in this document without a formula are for ``D = 17``.
 
-============= ===========================
-Qubit         QID
-============= ===========================
-data ``q``    ``q``
-X ancilla s   ``289 + s``
-Z ancilla s   ``433 + s``
-============= ===========================
+============================ ======================= ===== ===== ======
+Quantity                     Formula                 D = 3 D = 5 D = 17
+============================ ======================= ===== ===== ======
+data qubits                  D²                      9     25    289
+stabilizers of each type     (D² - 1) / 2            4     12    144
+qubits of the patch          2D² - 1                 17    49    577
+QID bits used by the core    ceil(log2(2D² - 1))     5     6     10
+index bits kept by the map   ceil(log2(D²))          4     5     9
+data words of a frame        ceil(D² / 32)           1     1     10
+============================ ======================= ===== ===== ======
+
+Data qubits are numbered row-major from 0 to D² - 1, and the stabilizers of
+each type row-major from 0 to (D² - 3) / 2, as in the decoder. Conditions
+name a qubit by its identifier (QID) in the following table.
+
+============= ================================ ==================
+Qubit         QID                              QID at ``D = 17``
+============= ================================ ==================
+data ``q``    ``q``                            ``q``
+X ancilla s   ``D² + s``                       ``289 + s``
+Z ancilla s   ``D² + (D² - 1) / 2 + s``        ``433 + s``
+============= ================================ ==================
 
 2 Ports
 =======
@@ -33,35 +49,35 @@ Z ancilla s   ``433 + s``
 The ports of ``cq_sequencer`` are listed in the following table. The
 parameter ``NUM_FEEDLINES`` (default 80) sets the number of feedlines.
 
-===================== ===== ===== ==========================================
-Port                  Dir   Width Description
-===================== ===== ===== ==========================================
-``clk``               in    1     clock, 400 MHz in the product
-``rst_n``             in    1     synchronous reset, active low
-``m_cmd_tvalid``      out   1     command valid, first in its release cycle
-``m_cmd_tready``      in    1     command accepted when both are high
-``m_cmd_tdata``       out   64    command word (section 3)
-``s_meas_tvalid``     in    1     result beat valid
-``s_meas_tready``     out   1     high whenever out of reset
-``s_meas_tdata``      in    32    result beat (section 4)
-``m_syn_x_tvalid``    out   1     round for the X-check decoder valid
-``m_syn_x_tready``    in    1     round accepted when both are high
-``m_syn_x_tdata``     out   144   X stabilizer outcomes, bit ``s`` is X stabilizer ``s``
-``m_syn_x_tuser``     out   1     final round
-``m_syn_x_tlast``     out   1     last round of the experiment
-``m_syn_z_*``         \     \     as ``m_syn_x_*`` for the Z-check decoder
-``s_frame_x_tvalid``  in    1     frame word of the X-check decoder valid
-``s_frame_x_tready``  out   1     low only while that type's summary queue is full
-``s_frame_x_tdata``   in    32    frame word (decoder interface, section 4)
-``s_frame_x_tlast``   in    1     status word
-``s_frame_z_*``       \     \     as ``s_frame_x_*`` for the Z-check decoder
-``m_result_tvalid``   out   1     result valid
-``m_result_tready``   in    1     result accepted when both are high
-``m_result_tdata``    out   64    result word (section 6)
-``s_apb_*``           \     \     APB4 slave as the decoder's: 12-bit
-                                  address, 32-bit data, ``pstrb`` ignored
-``irq``               out   1     level interrupt
-===================== ===== ===== ==========================================
+===================== ===== ========== ==========================================
+Port                  Dir   Width      Description
+===================== ===== ========== ==========================================
+``clk``               in    1          clock, 400 MHz in the product
+``rst_n``             in    1          synchronous reset, active low
+``m_cmd_tvalid``      out   1          command valid, first in its release cycle
+``m_cmd_tready``      in    1          command accepted when both are high
+``m_cmd_tdata``       out   64         command word (section 3)
+``s_meas_tvalid``     in    1          result beat valid
+``s_meas_tready``     out   1          high whenever out of reset
+``s_meas_tdata``      in    32         result beat (section 4)
+``m_syn_x_tvalid``    out   1          round for the X-check decoder valid
+``m_syn_x_tready``    in    1          round accepted when both are high
+``m_syn_x_tdata``     out   (D²-1)/2   X stabilizer outcomes, bit ``s`` is X stabilizer ``s``
+``m_syn_x_tuser``     out   1          final round
+``m_syn_x_tlast``     out   1          last round of the experiment
+``m_syn_z_*``         \     \          as ``m_syn_x_*`` for the Z-check decoder
+``s_frame_x_tvalid``  in    1          frame word of the X-check decoder valid
+``s_frame_x_tready``  out   1          low only while that type's summary queue is full
+``s_frame_x_tdata``   in    32         frame word (decoder interface, section 4)
+``s_frame_x_tlast``   in    1          status word
+``s_frame_z_*``       \     \          as ``s_frame_x_*`` for the Z-check decoder
+``m_result_tvalid``   out   1          result valid
+``m_result_tready``   in    1          result accepted when both are high
+``m_result_tdata``    out   64         result word (section 6)
+``s_apb_*``           \     \          APB4 slave as the decoder's: 12-bit
+                                       address, 32-bit data, ``pstrb`` ignored
+``irq``               out   1          level interrupt
+===================== ===== ========== ==========================================
 
 Every stream follows the AXI4-Stream rules: once a valid is high it stays
 high and the data stays stable until the transfer. This holds through an
@@ -86,8 +102,8 @@ Bits   Field
 27:0   scheduled cycle (program time of the command), bits 27:0
 ====== ==========================================================
 
-A syndrome trigger expects all 288 ancilla results and a final trigger all
-289 data results. The fabric returns each result with the trigger's round
+A syndrome trigger expects all D² - 1 ancilla results and a final trigger
+all D² data results. The fabric returns each result with the trigger's round
 tag.
 
 4 Result beats
@@ -129,7 +145,7 @@ error. ``pstrb`` is ignored and every write is a full word.
 Offset Name             Type  Reset        Fields
 ====== ================ ===== ============ ======================================
 0x000  ID               RO    0x43530100   block identifier and version
-0x004  PARAMS           RO    build        [7:0] D, [14:8] feedlines, [19:16]
+0x004  PARAMS           RO    build        [7:0] ``D``, [14:8] feedlines, [19:16]
                                            round slots, [27:20] FIFO depth
                                            (a depth of 64 reads 64)
 0x008  CTRL             W1    0            [0] run, [1] abort; reads
@@ -197,7 +213,8 @@ Offset Name             Type  Reset        Fields
                                            of the last finished experiment of
                                            the Z-check decoder, word ``w``
                                            holds data qubits ``32w`` to
-                                           ``32w + 31``
+                                           ``32w + 31``; words from
+                                           ceil(D² / 32) on read zero
 0x128  SNAP_Z_EXP       RO    0            [15:0] its experiment number, [16]
                                            a snapshot has been taken
 0x140  SNAP_X           RO    0            10 words at 0x140 to 0x164, as
@@ -240,18 +257,27 @@ the closing round of the aborted experiment is formed.
 5.3 Map entries
 ---------------
 
-Each feedline has one map entry of eight 11-bit slot fields. Slot ``i``
-occupies bits ``11i + 10`` to ``11i``, with the role in its top two bits and
-the index in the low nine.
+Each feedline has one map entry of eight 11-bit slot fields, with the same
+layout at every ``D``. Slot ``i`` occupies bits ``11i + 10`` to ``11i``,
+with the role in its top two bits and the index in the low nine. The roles
+are listed in the following table.
 
 ==== ========== ============================================
 Role Name       Index
 ==== ========== ============================================
 0    unused     ignored
-1    X ancilla  X stabilizer, 0 to 143
-2    Z ancilla  Z stabilizer, 0 to 143
-3    data       data qubit, 0 to 288
+1    X ancilla  X stabilizer, 0 to (D² - 3) / 2
+2    Z ancilla  Z stabilizer, 0 to (D² - 3) / 2
+3    data       data qubit, 0 to D² - 1
 ==== ========== ============================================
+
+The map RAM keeps the role and the low ceil(log2(D²)) bits of each index
+(all nine at ``D = 17``, four at ``D = 3`` and five at ``D = 5``). Index
+bits above those are dropped when the entry is written and read back as
+zero in MAP_RDATA, while MAP_WDATA0 to 2 read back as written. The kept
+bits are the index that the collector uses, so software must write the
+bits above as zero. A result whose kept index is past the last qubit of its
+role is dropped as unexpected (Sequencer Specification, section 4.2).
 
 The map RAM is not cleared by reset. A map entry must name each qubit at
 most once, and every qubit that a readout expects must be mapped, or its

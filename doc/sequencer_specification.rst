@@ -14,7 +14,9 @@ results, the syndrome former turns each completed slot into one round per
 decoder, and two round FIFOs absorb decoder backpressure. The frame tracker
 accumulates both decoders' frames and joins them with the raw logical of each
 experiment into a result. The ports, formats and registers are given in the
-Cunningham-QEC Sequencer Interface Specification.
+Cunningham-QEC Sequencer Interface Specification, with the sizes that follow
+from the code distance ``D`` (3, 5 or 17) in its section 1. Figures given
+here without a formula are for ``D = 17``.
 
 ::
 
@@ -36,15 +38,21 @@ Unit                   Module                   Storage
 ====================== ======================== ==================================
 Registers              ``cq_seq_regs``          flops
 Program core           ``cq_seq_core``          program RAM 1,024 x 64, one port
-Timed queue            ``cq_seq_timed_queue``   64 entries of 100 bits, 1R1W RAM
-Collector              ``cq_seq_collect``,      map RAM 80 x 88, 1R1W; four round
-                       ``cq_seq_result_table``  slots and 577 latest results in
-                                                flops
+Timed queue            ``cq_seq_timed_queue``   64 entries of 90 + Q bits, 1R1W
+                                                RAM
+Collector              ``cq_seq_collect``,      map RAM 80 x 8(2 + K), 1R1W; four
+                       ``cq_seq_result_table``  round slots and 2D² - 1 latest
+                                                results in flops
 Syndrome former        ``cq_seq_syndrome``,     last outcomes and reference, flops
                        ``cq_seq_parity``
-Round FIFO (two)       ``cq_seq_round_fifo``    64 x 146, 1R1W RAM
+Round FIFO (two)       ``cq_seq_round_fifo``    64 x ((D² - 1) / 2 + 2), 1R1W
+                                                RAM
 Frame tracker          ``cq_seq_frame``         frames, snapshots and queues, flops
 ====================== ======================== ==================================
+
+Q and K are the QID bits and the index bits kept by the map, as listed in
+section 1 of the interface specification. At ``D = 17`` they are 10 and 9,
+so a queue entry has 100 bits and a map word 88.
 
 Time is a free-running 48-bit cycle count, ``now``, which reads 0 in the
 first cycle after reset. Every rule below names cycles on that count. "Before
@@ -79,6 +87,10 @@ count        19:0   LOOP: iterations minus one
 condition    59:58  BRANCH: 0 always, 1 bit, 2 logical, 3 illegal
 type         57     BRANCH on a logical: 0 Z-check, 1 X-check decoder
 ============ ====== =========================================================
+
+The qubit field holds a QID. The core reads only its low Q bits (all ten at
+``D = 17``, five at ``D = 3`` and six at ``D = 5``) and ignores the bits
+above.
 
 The opcodes are listed below. PT is the program time, a 48-bit register of
 the core.
@@ -134,10 +146,10 @@ A BRANCH on a bit names a qubit and a back-reference ``b``: the readout of
 the ``b + 1``-th most recent MEAS executed before the BRANCH, whose tag is
 ``r = (next tag - 1 - b) mod 256``. The condition is known when the qubit's
 latest-result entry is valid and its stored tag equals ``r mod 16``. The
-branch is taken if the value equals the polarity. A QID of 577 or more is
-never known. A back-reference must name
-a readout issued since reset, and the result must arrive before the sixteenth
-later MEAS of the same tag residue, or the branch waits for good.
+branch is taken if the value equals the polarity. A QID of 2D² - 1 or more
+is never known. A back-reference must name a readout issued since reset,
+and the result must arrive before the sixteenth later MEAS of the same tag
+residue, or the branch waits for good.
 
 A BRANCH on a logical names a decoder type and a segment count ``n`` and
 refers to the current experiment ``e``, the last one started. The frame
@@ -236,12 +248,13 @@ A MEAS executed in ``E`` takes the tag of an 8-bit counter that reset clears
 and opens slot ``tag mod 4`` for it. The slot records the kind (syndrome or
 final), the experiment number, basis and mode, whether this is the
 experiment's first MEAS, and whether the MEAS slipped. A syndrome slot
-expects the 288 ancilla results and a final slot the 289 data results. The
+expects the D² - 1 ancilla results and a final slot the D² data results. The
 MEAS also clears, at the end of ``E + 1``, the valid bit of every
 latest-result entry whose stored tag equals ``tag mod 16``.
 
-A slot holds 289 value bits and 289 arrival bits. An X ancilla ``s`` is bit
-``s``, a Z ancilla ``s`` bit ``144 + s`` and a data qubit ``q`` bit ``q``.
+A slot holds D² value bits and D² arrival bits. An X ancilla ``s`` is bit
+``s``, a Z ancilla ``s`` bit ``(D² - 1) / 2 + s`` and a data qubit ``q`` bit
+``q``.
 
 4.2 Result beats
 ----------------
@@ -254,8 +267,8 @@ order.
    (the beat is accepted in or after its close cycle ``X``, section 4.3),
    the map role is unused, the role does not match the slot's kind (an
    ancilla in a final slot, a data qubit in a syndrome slot), or the index
-   is out of range for the role (144 or more for an ancilla, 289 or more for
-   a data qubit). A slot holds
+   kept by the map RAM is out of range for the role ((D² - 1) / 2 or more
+   for an ancilla, D² or more for a data qubit). A slot holds
    the tag of a MEAS executed in ``E`` from ``E + 2`` until it is taken by
    the former.
 2. Duplicate: the result's arrival bit is already set, by an earlier beat or
@@ -322,7 +335,7 @@ A missing data result reads 0.
 5.4 Final round and raw logical
 -------------------------------
 
-The final slot holds the 289 data results. For basis Z the Z-check word is
+The final slot holds the D² data results. For basis Z the Z-check word is
 the parity of the data results over each Z stabilizer's support, and the
 X-check word repeats the last X word sent in the experiment. For basis X it
 is the reverse. Both beats carry ``tuser`` and ``tlast``. The raw logical is
@@ -373,12 +386,15 @@ finds one.
 7.1 Frame tracking
 ------------------
 
-Each frame stream carries ten data words and one status word per segment.
-A beat with ``tlast`` is the status word. Data word ``w`` of a segment is
-XORed into bits ``32w`` to ``32w + 31`` of the running frame of its type,
-which is cleared at the first beat of each experiment. Words past the tenth
-before the status word are ignored and make the segment out of order, while
-a segment with fewer than ten data words is not flagged. The
+Each frame stream carries ceil(D² / 32) data words (ten at ``D = 17``, one
+at ``D = 3`` and ``D = 5``) and one status word per segment, as the
+decoder of the same ``D`` sends them. A beat with ``tlast`` is the status
+word. Data word ``w`` of a segment is XORed into bits ``32w`` to
+``32w + 31`` of the running frame of its type, which is cleared at the
+first beat of each experiment. Bits past data qubit D² - 1 are ignored.
+Words past the last data word before the status word are ignored and make
+the segment out of order, while a segment with fewer data words is not
+flagged. The
 status word adds its flip bit to the type's flip parity and to the prefix
 parity of its segment count (up to segment 63), and counts the segment. A
 segment index other than the expected one (0 after the last segment of an
@@ -485,7 +501,8 @@ Signal             Width Meaning
 ``push_valid``     1     push of an instruction executed in the previous cycle
 ``push_time``      48    timestamp
 ``push_body``      36    ``m_cmd_tdata[63:28]``
-``push_cond``      16    {enable, QID, residue, polarity}, enable in bit 15
+``push_cond``      6 + Q {enable, QID, residue, polarity}, enable in the top
+                         bit
 ``queue_count``    7     commands held at the start of the cycle
 ``flush``          1     pulse in ``B + 1``: discard every command not
                          presented in ``B``
@@ -526,8 +543,8 @@ register takes a late address.
 
 ``form_valid`` and ``form_ready`` hand over one entry per cycle, with its
 kind (syndrome, final, close), discarded flag, first flag, basis, mode,
-timing and incomplete flags, experiment number, the 289 value bits and the
-289 arrival bits. The former is always ready.
+timing and incomplete flags, experiment number, the D² value bits and the
+D² arrival bits. The former is always ready.
 
 9.5 Former to FIFOs and tracker
 -------------------------------
@@ -538,8 +555,8 @@ into the two FIFOs in one cycle. ``raw_*`` pushes the raw-logical entry.
 10 Targets
 ==========
 
-The sequencer's targets are listed in the following table. The tests measure
-each one at the top level.
+The sequencer's targets are listed in the following table, for ``D = 17``.
+The tests measure each one at the top level.
 
 ========================= =====================================================
 Target                    Figure

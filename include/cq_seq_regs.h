@@ -51,6 +51,7 @@
 #define CQS_REG_SNAP_Z_EXP        0x128u
 #define CQS_REG_SNAP_X            0x140u
 #define CQS_REG_SNAP_X_EXP        0x168u
+#define CQS_SNAP_WORDS            10u
 
 /* --------------------------------------------------------------------------
  * Reset values
@@ -65,6 +66,16 @@
    (((unsigned)(fifo_depth) & 0xFFu) << 20))
 
 #define CQS_PARAMS_RESET          CQS_PARAMS_VALUE(17, 80, 4, 64)
+
+/* --------------------------------------------------------------------------
+ * Sizes at distance d (3, 5 or 17)
+ * -------------------------------------------------------------------------- */
+#define CQS_DATA_QUBITS(d)        ((unsigned)(d) * (unsigned)(d))
+#define CQS_STABILIZERS(d)        (((unsigned)(d) * (unsigned)(d) - 1u) / 2u)
+#define CQS_QUBITS(d)             (2u * (unsigned)(d) * (unsigned)(d) - 1u)
+#define CQS_FRAME_WORDS(d)        (((unsigned)(d) * (unsigned)(d) + 31u) / 32u)
+#define CQS_QID_BITS(d)           ((d) == 3 ? 5u : (d) == 5 ? 6u : 10u)
+#define CQS_MAP_INDEX_BITS(d)     ((d) == 3 ? 4u : (d) == 5 ? 5u : 9u)
 
 /* --------------------------------------------------------------------------
  * CTRL, STATUS and PROG_ERROR fields
@@ -171,6 +182,7 @@
 
 #define CQS_MAP_SLOT_BITS         11
 #define CQS_MAP_ROLE_SHIFT        9
+#define CQS_MAP_INDEX_MASK        0x1FFu
 #define CQS_ROLE_UNUSED           0u
 #define CQS_ROLE_X                1u
 #define CQS_ROLE_Z                2u
