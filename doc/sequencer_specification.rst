@@ -439,7 +439,9 @@ effect in cycle ``B = A + 1``:
 - every open slot whose trigger was not accepted by the end of ``B`` closes
   in ``B + 1`` as discarded, and later results for its tag are unexpected
   (a trigger presented in ``B`` and accepted later still goes out, and its
-  results are dropped);
+  results are dropped; a late acceptance after ``B`` counts in CNT_LATE and
+  sets ERRORS LATE, but sets no experiment's timing flag, because its slot
+  has already closed);
 - slots whose trigger was accepted complete normally;
 - if the core's experiment is open and its final MEAS has not executed, a
   closing entry follows the last slot allocated and is formed in
