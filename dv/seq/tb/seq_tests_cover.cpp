@@ -16,6 +16,7 @@ using namespace seqasm;
 // ============================================================================
 constexpr uint32_t kPeriod = 400;
 constexpr uint32_t kTimeout = 1000;
+constexpr uint32_t kFifoDepth = 64;
 
 void prepare(SeqBench& bench, const FeedMap& map = FeedMap::standard()) {
   bench.reset(8);
@@ -46,16 +47,17 @@ uint16_t map_slot(int role, int index) { return static_cast<uint16_t>((role << 9
 // Tests
 // ============================================================================
 
-// Feedline 73 names X ancilla 0 and data qubit 0 in two slots each. The
+// The last feedline names X ancilla 0 and data qubit 0 in two slots each. The
 // second slot of a pair is a repeat within one beat, and both repeat the
 // standard feedline's result, so every readout drops exactly two results.
 bool test_duplicate_in_beat(const Options& options, uint64_t seed) {
   SeqBench bench(options, "duplicate_in_beat", seed);
   FeedMap map = FeedMap::standard();
-  map.slot[73][0] = map_slot(ROLE_X, 0);
-  map.slot[73][1] = map_slot(ROLE_X, 0);
-  map.slot[73][2] = map_slot(ROLE_DATA, 0);
-  map.slot[73][3] = map_slot(ROLE_DATA, 0);
+  const int extra = kFeedlines - 1;
+  map.slot[extra][0] = map_slot(ROLE_X, 0);
+  map.slot[extra][1] = map_slot(ROLE_X, 0);
+  map.slot[extra][2] = map_slot(ROLE_DATA, 0);
+  map.slot[extra][3] = map_slot(ROLE_DATA, 0);
   prepare(bench, map);
 
   const int rounds = 5;
@@ -80,7 +82,7 @@ bool test_duplicate_in_beat(const Options& options, uint64_t seed) {
 bool test_abort_states(const Options& options, uint64_t seed) {
   SeqBench bench(options, "abort_states", seed);
   prepare(bench);
-  constexpr uint32_t kUnknownQid = 700;
+  const uint32_t kUnknownQid = kQubits;  // past the last qubit, so never known
   int results = 0;
 
   struct Case {
@@ -146,20 +148,20 @@ bool test_abort_states(const Options& options, uint64_t seed) {
   return finish(bench);
 }
 
-// Both decoders refuse rounds until 63 rounds are formed. Rounds reserved
-// must be at most 62 for a MEAS to execute, so both FIFOs stop at 63 and the
-// 64th MEAS stalls past its trigger's stamp.
+// Both decoders refuse rounds until the FIFOs have filled. Rounds reserved
+// must be at most depth less two for a MEAS to execute, so both FIFOs stop
+// one short of their depth and the next MEAS stalls past its trigger's stamp.
 bool test_fifo_limit(const Options& options, uint64_t seed) {
   SeqBench bench(options, "fifo_limit", seed);
   prepare(bench);
 
-  const int rounds = 66;
+  const int rounds = kFifoDepth + 2;
   bench.fabric.add_experiment(1, 1, rounds, 0.01, 0.01, bench.rng().next());
   Program program;
   program.experiment(1, 1, rounds, 100, kPeriod);
   program.add(halt());
   uint64_t begin = bench.now();
-  uint64_t release = begin + 64 * kPeriod + 4000;
+  uint64_t release = begin + kFifoDepth * kPeriod + 4000;
   bench.decoder_x.ready.hold_low(begin, release);
   bench.decoder_z.ready.hold_low(begin, release);
   bench.load_program(program);
@@ -170,8 +172,9 @@ bool test_fifo_limit(const Options& options, uint64_t seed) {
   if (!bench.stopped()) {
     uint32_t status = bench.read_now(seqreg::STATUS);
     uint32_t fifo_x = (status >> 16) & 0x7f, fifo_z = (status >> 24) & 0x7f;
-    if (fifo_x != 63 || fifo_z != 63)
-      bench.fail("FIFO occupancy X " + std::to_string(fifo_x) + " Z " + std::to_string(fifo_z) + ", expected 63 each");
+    if (fifo_x != kFifoDepth - 1 || fifo_z != kFifoDepth - 1)
+      bench.fail("FIFO occupancy X " + std::to_string(fifo_x) + " Z " + std::to_string(fifo_z) + ", expected " +
+                 std::to_string(kFifoDepth - 1) + " each");
   }
   bench.finish_program(1, 80000);
 
