@@ -8,6 +8,7 @@ counts when a point spans it, and a branch is one arm."""
 
 import argparse
 import concurrent.futures
+import glob
 import os
 import re
 import shlex
@@ -19,10 +20,16 @@ import time
 ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 COVERAGE_DIR = os.path.join(ROOT, "dv", "coverage")
 DV_MAKEFILE = os.path.join(ROOT, "dv", "Makefile")
+SEQ_MAKEFILE = os.path.join(ROOT, "dv", "seq", "Makefile")
+SYSTEM_MAKEFILE = os.path.join(ROOT, "dv", "system", "Makefile")
+SEQ_KNOWN = os.path.join(ROOT, "dv", "seq", "known_failures.txt")
+SYSTEM_KNOWN = os.path.join(ROOT, "dv", "system", "known_issues.tsv")
 EXCLUSIONS = os.path.join(COVERAGE_DIR, "exclusions.tsv")
 TEST_PLAN = os.path.join(ROOT, "doc", "test_plan.rst")
 COVER_REASONS = os.path.join(COVERAGE_DIR, "cover_reasons.tsv")
-DUMP_SOURCES = [os.path.join(COVERAGE_DIR, "cq_coverage_dump.sv"), os.path.join(COVERAGE_DIR, "cq_coverage_dump.cpp")]
+DUMP_MODULE = [os.path.join(COVERAGE_DIR, "cq_coverage_dump.sv"), os.path.join(COVERAGE_DIR, "cq_coverage_dump.cpp")]
+DUMP_DECODER = DUMP_MODULE + [os.path.join(COVERAGE_DIR, "cq_coverage_bind_decoder.sv")]
+DUMP_SEQUENCER = DUMP_MODULE + [os.path.join(COVERAGE_DIR, "cq_coverage_bind_sequencer.sv")]
 
 TARGET = 90.0
 CONFIGS = ["d5z", "d5x", "d17z", "d5z-m32"]
@@ -30,6 +37,9 @@ GROUPS = ("default", "smoke")
 # Builds that run the named tests alone, not their default list
 NAMED_TESTS = {"d5z-m32": ["seam_overflow"]}
 BRANCH_KINDS = {"if", "else", "elsif", "case"}
+BLOCKS = ("decoder", "sequencer")
+# Cover points of the sequencer carry this prefix, the decoder's do not
+SEQ_PREFIX = "c_seq_"
 
 
 def fail(message):
@@ -37,27 +47,64 @@ def fail(message):
     sys.exit(1)
 
 
+def section_title(block, part):
+    return {"lines": "Line and branch coverage of the %s's RTL (target %.0f%%)" % (block, TARGET),
+            "plan": "Cover points of the %s's test plan" % block}[part]
+
+
 # ============================================================================
-# Build and runs
+# Builds
 # ============================================================================
-def make_variable(name):
-    command = ["make", "-s", "--no-print-directory", "-f", DV_MAKEFILE, "--eval", "print-%: ; $(info $($*))@:", "print-" + name]
+def make_variable(makefile, name):
+    command = ["make", "-s", "--no-print-directory", "-f", makefile, "--eval", "print-%: ; $(info $($*))@:", "print-" + name]
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0 or not result.stdout.strip():
-        fail("cannot read %s from dv/Makefile: %s" % (name, result.stderr.strip()))
+        fail("cannot read %s from %s: %s" % (name, os.path.relpath(makefile, ROOT), result.stderr.strip()))
     return result.stdout.strip()
 
 
-def build(build_dir, config, vflags):
-    target = os.path.join(build_dir, "top_" + config, "Vcq_decoder")
-    command = ["make", "--no-print-directory", "-f", DV_MAKEFILE, "BUILD=" + build_dir, "VFLAGS=" + vflags, target]
+def with_build_jobs(vflags, jobs):
+    if not jobs:
+        return vflags
+    if "--build-jobs" not in vflags:
+        return vflags + " --build-jobs %d" % jobs
+    return re.sub(r"--build-jobs\s+\d+", "--build-jobs %d" % jobs, vflags)
+
+
+def make_target(makefile, target, variables):
+    command = ["make", "--no-print-directory", "-f", makefile] + ["%s=%s" % item for item in variables.items()] + [target]
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0 or not os.path.exists(target):
         return None, (result.stdout + result.stderr).strip()[-2000:]
     return target, ""
 
 
-def list_tests(binary, config):
+def build_jobs(build_dir, blocks, build_jobs_each):
+    """(name, makefile, binary, make variables) of every coverage build."""
+    jobs = []
+    if "decoder" in blocks:
+        vflags = with_build_jobs(make_variable(DV_MAKEFILE, "VFLAGS"), build_jobs_each)
+        vflags += " --coverage-line --coverage-user " + " ".join(DUMP_DECODER)
+        for config in CONFIGS:
+            binary = os.path.join(build_dir, "top_" + config, "Vcq_decoder")
+            jobs.append(("decoder " + config, DV_MAKEFILE, binary, {"BUILD": build_dir, "VFLAGS": vflags}))
+    if "sequencer" in blocks:
+        vflags = with_build_jobs(make_variable(SEQ_MAKEFILE, "VFLAGS"), build_jobs_each)
+        vflags += " --coverage-line --coverage-user " + " ".join(DUMP_SEQUENCER)
+        binary = os.path.join(build_dir, "seq", "rtl", "Vcq_sequencer")
+        jobs.append(("sequencer", SEQ_MAKEFILE, binary, {"BUILD": os.path.join(build_dir, "seq"), "VFLAGS": vflags}))
+        system = {"BUILD": os.path.join(build_dir, "system")}
+        if build_jobs_each:
+            system["JOBS"] = str(build_jobs_each)
+        binary = os.path.join(build_dir, "system", "cov", "Vcq_system_top")
+        jobs.append(("system", SYSTEM_MAKEFILE, binary, system))
+    return jobs
+
+
+# ============================================================================
+# Test lists and runs
+# ============================================================================
+def list_decoder_tests(binary, config):
     result = subprocess.run([binary, "+list"], capture_output=True, text=True)
     listed = []
     tests = []
@@ -79,24 +126,77 @@ def list_tests(binary, config):
     return tests
 
 
-def run_test(binary, config, test, run_flags, data_dir, timeout):
-    """(config, test, verdict) of one test run that writes its coverage files."""
-    log_path = os.path.join(data_dir, "%s_%s.log" % (config, test))
-    env = dict(os.environ, CQ_COVERAGE_PREFIX=os.path.join(data_dir, "%s_%s" % (config, test)))
-    command = [binary] + shlex.split(run_flags) + ["+test=" + test]
+def list_names(binary):
+    result = subprocess.run([binary, "+list"], capture_output=True, text=True)
+    names = [line.strip() for line in result.stdout.splitlines() if re.match(r"^[a-z0-9_]+$", line.strip())]
+    if result.returncode != 0 or not names:
+        fail("%s +list gave no tests (exit %d)" % (binary, result.returncode))
+    return names
+
+
+def known_names(path):
+    """Test names of a known-failure list, first field of each row."""
+    if not os.path.exists(path):
+        fail("%s is missing" % path)
+    names = set()
+    with open(path) as handle:
+        for text in handle:
+            if text.strip() and not text.startswith("#"):
+                names.add(text.split()[0])
+    return names
+
+
+def run_test(run, run_flags, data_dir, timeout):
+    """(block, config, test, verdict) of one test run that writes its coverage files."""
+    block, config, binary, test, known = run
+    label = "%s_%s" % (config, test)
+    work = os.path.join(data_dir, label)
+    os.makedirs(work)
+    log_path = os.path.join(data_dir, label + ".log")
+    env = dict(os.environ, CQ_COVERAGE_PREFIX=os.path.join(work, "coverage"))
+    command = [binary] + shlex.split(run_flags[block if block == "decoder" else config]) + ["+test=" + test]
     with open(log_path, "w") as log:
         try:
-            result = subprocess.run(command, cwd=data_dir, stdout=log, stderr=subprocess.STDOUT, env=env, timeout=timeout)
+            result = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT, env=env, timeout=timeout)
             code = result.returncode
         except subprocess.TimeoutExpired:
             code = None
     with open(log_path, errors="replace") as log:
         text = log.read()
     if code is None:
-        return config, test, "time-out"
+        return block, config, test, "time-out"
     if re.search(r"^PASS ", text, re.M) and code == 0:
-        return config, test, "pass"
-    return config, test, "fail (exit %s)" % code
+        return block, config, test, "pass"
+    if test in known and re.search(r"^FAIL ", text, re.M) and re.search(r"^\d+ passed, \d+ failed$", text, re.M):
+        return block, config, test, "known failure"
+    return block, config, test, "fail (exit %s)" % code
+
+
+def plan_runs(built, blocks):
+    runs = []
+    if "decoder" in blocks:
+        for config in CONFIGS:
+            binary = built["decoder " + config]
+            runs.extend(("decoder", config, binary, test, set()) for test in list_decoder_tests(binary, config))
+    if "sequencer" in blocks:
+        known = known_names(SEQ_KNOWN)
+        binary = built["sequencer"]
+        runs.extend(("sequencer", "seq", binary, test, known) for test in list_names(binary))
+        # The system list names runs of the lockstep build, top_CASE
+        known = {name[4:] for name in known_names(SYSTEM_KNOWN) if name.startswith("top_")}
+        binary = built["system"]
+        listed = set(list_names(binary))
+        # The cases of make test; the stream and burst runs reach no line or
+        # point beyond them and this testbench, and take longest
+        cases = make_variable(SYSTEM_MAKEFILE, "CASES").split()
+        missing = [case for case in cases if case not in listed]
+        if missing:
+            fail("%s +list lacks %s" % (binary, " ".join(missing)))
+        runs.extend(("sequencer", "system", binary, case, known) for case in cases)
+    # Longest runs first, so that they overlap the short ones
+    order = {"system": 0, "d17z": 1, "seq": 2}
+    runs.sort(key=lambda run: order.get(run[1], 3))
+    return runs
 
 
 # ============================================================================
@@ -111,14 +211,11 @@ def parse_point(key):
     return fields
 
 
-# Cover properties of the bound checkers, by file and line, and by label
-COVER_POINTS = {}
-COVER_NAMES = {}
-
-
 def read_points(path):
-    """(file, line, column, kind) to (first line, last line, count)."""
+    """Line points as (file, line, column, kind) to (first line, last line,
+    count), and the hits of each cover property by label."""
     points = {}
+    covers = {}
     with open(path, errors="replace") as handle:
         for number, text in enumerate(handle, 1):
             if text.startswith("#") or not text.strip():
@@ -131,10 +228,8 @@ def read_points(path):
                 fail("%s:%d: point without file or line" % (path, number))
             page = fields.get("page", "")
             if page.startswith("v_user"):
-                key = ("cover", os.path.normpath(fields["f"]), int(fields["l"]))
-                COVER_POINTS[key[1:]] = COVER_POINTS.get(key[1:], 0) + int(match.group(2))
                 name = fields.get("o", "")
-                COVER_NAMES[name] = COVER_NAMES.get(name, 0) + int(match.group(2))
+                covers[name] = covers.get(name, 0) + int(match.group(2))
                 continue
             if not page.startswith("v_line") and not page.startswith("v_branch"):
                 continue
@@ -147,7 +242,7 @@ def read_points(path):
             key = (os.path.normpath(fields["f"]), line, fields.get("n", ""), kind)
             old = points.get(key, (min(first, line), max(last, line), 0))
             points[key] = (old[0], old[1], old[2] + int(match.group(2)))
-    return points
+    return points, covers
 
 
 def read_exclusions(path):
@@ -187,6 +282,10 @@ def plan_points(path):
     return list(dict.fromkeys(points))
 
 
+def block_of_point(name):
+    return "sequencer" if name.startswith(SEQ_PREFIX) else "decoder"
+
+
 def read_cover_reasons(path):
     reasons = {}
     if not os.path.exists(path):
@@ -205,19 +304,22 @@ def read_cover_reasons(path):
     return reasons
 
 
-def plan_report(out_path):
-    """Lines on the plan's cover points, and whether every one is hit or has a reason."""
-    points = plan_points(TEST_PLAN)
-    reasons = read_cover_reasons(COVER_REASONS)
-    lines = ["", "Cover points of the test plan", ""]
+def plan_report(block, covers):
+    """Lines on the block's cover points, and the names that failed."""
+    points = [name for name in plan_points(TEST_PLAN) if block_of_point(name) == block]
+    reasons = {name: reason for name, reason in read_cover_reasons(COVER_REASONS).items() if block_of_point(name) == block}
+    lines = ["", section_title(block, "plan"), ""]
     lines.append("%-40s %10s  %s" % ("point", "hits", "result"))
     bad = []
+    if not points:
+        lines.append("FAIL: the test plan names no cover point of the %s" % block)
+        bad.append("(none)")
     for name in points:
-        if name not in COVER_NAMES:
+        if name not in covers:
             lines.append("%-40s %10s  %s" % (name, "-", "FAIL: not in the coverage data"))
             bad.append(name)
-        elif COVER_NAMES[name] > 0:
-            lines.append("%-40s %10d  %s" % (name, COVER_NAMES[name], "hit"))
+        elif covers[name] > 0:
+            lines.append("%-40s %10d  %s" % (name, covers[name], "hit"))
         elif name in reasons:
             lines.append("%-40s %10d  %s" % (name, 0, "not hit: " + reasons[name]))
         else:
@@ -226,25 +328,27 @@ def plan_report(out_path):
     for name in sorted(set(reasons) - set(points)):
         lines.append("%-40s %10s  %s" % (name, "-", "FAIL: reason for a point outside the plan"))
         bad.append(name)
-    hit = sum(1 for name in points if COVER_NAMES.get(name, 0) > 0)
-    reasoned = sum(1 for name in points if COVER_NAMES.get(name, -1) == 0 and name in reasons)
+    for name in sorted(set(reasons) & set(points)):
+        if covers.get(name, 0) > 0:
+            lines.append("%-40s %10d  %s" % (name, covers[name], "note: hit, its reason is stale"))
+    hit = sum(1 for name in points if covers.get(name, 0) > 0)
+    reasoned = sum(1 for name in points if covers.get(name, -1) == 0 and name in reasons)
     lines.append("")
     lines.append("plan cover points: %d of %d hit, %d not hit with a reason, %d failed" % (hit, len(points), reasoned, len(bad)))
-    text = "\n".join(lines) + "\n"
-    sys.stdout.write(text)
-    with open(out_path, "a") as handle:
-        handle.write(text)
-    return not bad
+    return lines, bad
 
 
-def shipped_files():
-    with open(os.path.join(ROOT, "rtl", "cq_decoder.f")) as handle:
-        return [line.strip() for line in handle if line.strip().startswith("rtl/") and line.strip().endswith(".v")]
+def shipped_files(block):
+    if block == "decoder":
+        with open(os.path.join(ROOT, "rtl", "cq_decoder.f")) as handle:
+            return [line.strip() for line in handle if line.strip().startswith("rtl/") and line.strip().endswith(".v")]
+    files = sorted(os.path.relpath(path, ROOT) for path in glob.glob(os.path.join(ROOT, "rtl", "cq_seq_*.v")))
+    return files + ["rtl/cq_sequencer.v"]
 
 
-def summarise(points, exclusions):
+def summarise(block, points, exclusions):
     """Per RTL file: lines hit, lines, branches hit, branches, excluded."""
-    files = shipped_files()
+    files = shipped_files(block)
     table = {name: {"lines": {}, "branches": {}, "excluded": set()} for name in files}
     for (path, line, column, kind), (first, last, count) in points.items():
         name = os.path.relpath(os.path.join(ROOT, path), ROOT) if not os.path.isabs(path) else os.path.relpath(path, ROOT)
@@ -265,16 +369,22 @@ def summarise(points, exclusions):
     return table
 
 
+def has_blocks(name):
+    """A file of continuous assignments and instances alone has no points."""
+    with open(os.path.join(ROOT, name)) as handle:
+        return re.search(r"^\s*(always|initial)\b", handle.read(), re.M) is not None
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(table, verdicts, elapsed, out_path, exclusions):
-    lines = []
-    lines.append("Line and branch coverage of the shipped RTL (target %.0f%%)" % TARGET)
-    lines.append("")
+def line_report(block, table, exclusions):
+    """Lines of the block's file table, and its problems."""
+    lines = [section_title(block, "lines"), ""]
     lines.append("%-28s %7s %7s %8s %7s %7s %8s %9s" % ("file", "lines", "hit", "line %", "branch", "hit", "branch %", "excluded"))
     totals = [0, 0, 0, 0, 0]
+    problems = []
     for name in sorted(table):
         entry = table[name]
         line_total = len(entry["lines"])
@@ -282,20 +392,14 @@ def report(table, verdicts, elapsed, out_path, exclusions):
         branch_total = len(entry["branches"])
         branch_hit = sum(1 for count in entry["branches"].values() if count > 0)
         excluded = len(entry["excluded"])
+        if line_total == 0 and excluded == 0 and has_blocks(name):
+            problems.append("%s has statement blocks but no coverage points" % name)
         for i, value in enumerate((line_total, line_hit, branch_total, branch_hit, excluded)):
             totals[i] += value
         lines.append(
             "%-28s %7d %7d %7.1f%% %7d %7d %7.1f%% %9d"
-            % (
-                os.path.basename(name),
-                line_total,
-                line_hit,
-                percent(line_hit, line_total),
-                branch_total,
-                branch_hit,
-                percent(branch_hit, branch_total),
-                excluded,
-            )
+            % (os.path.basename(name), line_total, line_hit, percent(line_hit, line_total),
+               branch_total, branch_hit, percent(branch_hit, branch_total), excluded)
         )
     line_pct = percent(totals[1], totals[0])
     branch_pct = percent(totals[3], totals[2])
@@ -305,48 +409,45 @@ def report(table, verdicts, elapsed, out_path, exclusions):
     )
     lines.append("")
     if totals[0] == 0 or totals[2] == 0:
-        fail("no coverage points in the shipped RTL")
+        problems.append("no coverage points in the %s's RTL" % block)
     for label, value in (("lines", line_pct), ("branches", branch_pct)):
         verdict = "meets target" if value >= TARGET else "below target"
-        lines.append("%s: %.1f%% against %.0f%%, %s" % (label, value, TARGET, verdict))
-    missed = sorted("%s:%d" % (os.path.basename(f), l) for (f, l), count in COVER_POINTS.items() if count == 0)
-    lines.append(
-        "cover properties of the checkers: %d of %d hit%s"
-        % (len(COVER_POINTS) - len(missed), len(COVER_POINTS), ", missed " + " ".join(missed) if missed else "")
-    )
-    failed = [v for v in verdicts if v[2] != "pass"]
-    if not verdicts:
-        lines.append("report of the merged data of an earlier run, %d excluded lines" % len(exclusions))
-    else:
-        lines.append(
-            "%d test runs (%s), %d did not pass%s, %d excluded lines, %.0f s"
-            % (
-                len(verdicts),
-                ", ".join(CONFIGS),
-                len(failed),
-                ": " + ", ".join("%s %s %s" % v for v in failed) if failed else "",
-                len(exclusions),
-                elapsed,
-            )
-        )
-    text = "\n".join(lines) + "\n"
-    sys.stdout.write(text)
-    with open(out_path, "w") as handle:
-        handle.write(text)
-    problems = ["%s coverage %.1f%% is below %.0f%%" % (label, value, TARGET)
-                for label, value in (("line", line_pct), ("branch", branch_pct)) if value < TARGET]
-    problems += ["test run %s %s: %s" % verdict for verdict in failed]
-    return problems
+        lines.append("%s %s: %.1f%% against %.0f%%, %s" % (block, label, value, TARGET, verdict))
+        if value < TARGET:
+            problems.append("%s %s coverage %.1f%% is below %.0f%%" % (block, label[:-1] if label == "lines" else "branch", value, TARGET))
+    listed = sorted((name, line) for (name, line) in exclusions if name in table)
+    lines.append("%d lines listed in exclusions.tsv, %d left out with the points that start on them" % (len(listed), totals[4]))
+    # A run of listed lines that no point starts on or spans has moved, so its
+    # row is stale
+    runs = []
+    for name, line in listed:
+        if runs and runs[-1][0] == name and runs[-1][2] == line - 1:
+            runs[-1][2] = line
+        else:
+            runs.append([name, line, line])
+    for name, first, last in runs:
+        if not any(line in table[name]["excluded"] for line in range(first, last + 1)):
+            problems.append("exclusion %s:%d-%d names no line with a coverage point" % (name, first, last))
+    return lines, problems
 
 
-def uncovered(table, path):
+def uncovered(tables, path):
     with open(path, "w") as handle:
-        for name in sorted(table):
-            entry = table[name]
-            missed = sorted(line for line, count in entry["lines"].items() if count == 0)
-            arms = sorted("%d %s" % (line, kind) for (line, _, kind), count in entry["branches"].items() if count == 0)
-            handle.write("%s lines: %s\n" % (name, " ".join(map(str, missed))))
-            handle.write("%s branches: %s\n" % (name, ", ".join(arms)))
+        for table in tables:
+            for name in sorted(table):
+                entry = table[name]
+                missed = sorted(line for line, count in entry["lines"].items() if count == 0)
+                arms = sorted("%d %s" % (line, kind) for (line, _, kind), count in entry["branches"].items() if count == 0)
+                handle.write("%s lines: %s\n" % (name, " ".join(map(str, missed))))
+                handle.write("%s branches: %s\n" % (name, ", ".join(arms)))
+
+
+def merge(files, merged):
+    if not files:
+        fail("the test runs wrote no coverage data for %s" % os.path.basename(merged))
+    result = subprocess.run(["verilator_coverage", "--write", merged] + files, capture_output=True, text=True)
+    if result.returncode != 0 or not os.path.exists(merged):
+        fail("verilator_coverage could not merge: " + result.stderr.strip()[-400:])
 
 
 # ============================================================================
@@ -355,61 +456,108 @@ def uncovered(table, path):
 def main():
     parser = argparse.ArgumentParser(description="Line and branch coverage of the shipped RTL.")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="test runs at once")
+    parser.add_argument("--builds", type=int, default=0, help="builds at once, 0 for all")
+    parser.add_argument("--build-jobs", type=int, default=0, help="compile jobs of each build, 0 for the makefiles' own")
+    parser.add_argument("--blocks", default=",".join(BLOCKS), help="decoder, sequencer or both, comma separated")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds of one test run")
     parser.add_argument("--report-only", action="store_true", help="report the merged data of an earlier run")
     args = parser.parse_args()
     begin = time.time()
+    blocks = [block for block in BLOCKS if block in args.blocks.split(",")]
+    if not blocks or set(args.blocks.split(",")) - set(BLOCKS):
+        fail("--blocks takes %s" % " or ".join(BLOCKS))
 
     for tool in ("make", "verilator", "verilator_coverage"):
         if shutil.which(tool) is None:
             fail("%s is not on PATH" % tool)
     exclusions = read_exclusions(EXCLUSIONS)
     data_dir = os.path.join(args.build, "data")
-    merged = os.path.join(args.build, "coverage.dat")
+    merged = {block: os.path.join(args.build, "coverage_%s.dat" % block) for block in blocks}
     verdicts = []
+    timing = []
 
     if not args.report_only:
         # Builds
-        vflags = make_variable("VFLAGS") + " --coverage-line --coverage-user " + " ".join(DUMP_SOURCES)
-        run_flags = make_variable("RUN_FLAGS")
-        with concurrent.futures.ThreadPoolExecutor(max_workers=len(CONFIGS)) as pool:
-            built = dict(zip(CONFIGS, pool.map(lambda c: build(args.build, c, vflags), CONFIGS)))
-        for config, (binary, message) in built.items():
+        jobs = build_jobs(args.build, blocks, args.build_jobs)
+        workers = args.builds if args.builds > 0 else len(jobs)
+        step = time.time()
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            results = list(pool.map(lambda job: make_target(job[1], job[2], job[3]), jobs))
+        built = {}
+        for job, (binary, message) in zip(jobs, results):
             if binary is None:
                 print(message)
-                fail("coverage build %s failed" % config)
+                fail("coverage build %s failed" % job[0])
+            built[job[0]] = binary
+        timing.append("builds %.0f s" % (time.time() - step))
 
         # Runs, one process per test
+        step = time.time()
         if os.path.exists(data_dir):
             shutil.rmtree(data_dir)
         os.makedirs(data_dir)
-        jobs = []
-        for config in CONFIGS:
-            for test in list_tests(built[config][0], config):
-                jobs.append((built[config][0], config, test))
-        jobs.sort(key=lambda job: job[1] != "d17z")
+        run_flags = {"decoder": make_variable(DV_MAKEFILE, "RUN_FLAGS")}
+        if "sequencer" in blocks:
+            run_flags["seq"] = make_variable(SEQ_MAKEFILE, "RUN_FLAGS")
+            run_flags["system"] = make_variable(SYSTEM_MAKEFILE, "RUN_FLAGS")
+        runs = plan_runs(built, blocks)
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            verdicts = list(
-                pool.map(lambda job: run_test(job[0], job[1], job[2], run_flags, data_dir, args.timeout), jobs)
-            )
+            verdicts = list(pool.map(lambda run: run_test(run, run_flags, data_dir, args.timeout), runs))
+        timing.append("runs %.0f s" % (time.time() - step))
 
-        # Merge
-        files = sorted(os.path.join(data_dir, name) for name in os.listdir(data_dir) if name.endswith(".dat"))
-        if not files:
-            fail("the test runs wrote no coverage data")
-        result = subprocess.run(["verilator_coverage", "--write", merged] + files, capture_output=True, text=True)
-        if result.returncode != 0 or not os.path.exists(merged):
-            fail("verilator_coverage could not merge: " + result.stderr.strip()[-400:])
-        subprocess.run(["verilator_coverage", "--write-info", os.path.join(args.build, "coverage.info"), merged], capture_output=True)
+        # Merge, one file per block
+        for block in blocks:
+            files = sorted(glob.glob(os.path.join(data_dir, "*", "*.dat")))
+            mine = [path for path in files if (os.path.basename(os.path.dirname(path)).split("_")[0] in ("seq", "system")) == (block == "sequencer")]
+            merge(mine, merged[block])
+            subprocess.run(["verilator_coverage", "--write-info", os.path.join(args.build, "coverage_%s.info" % block), merged[block]],
+                           capture_output=True)
 
-    if not os.path.exists(merged):
-        fail("%s is missing" % merged)
-    table = summarise(read_points(merged), exclusions)
-    uncovered(table, os.path.join(args.build, "uncovered.txt"))
-    problems = report(table, verdicts, time.time() - begin, os.path.join(args.build, "report.txt"), exclusions)
-    if not plan_report(os.path.join(args.build, "report.txt")):
-        problems.append("a cover point of the test plan is neither hit nor given a reason")
+    # Report, every section of each block
+    lines = []
+    problems = []
+    tables = []
+    for block in blocks:
+        if not os.path.exists(merged[block]):
+            fail("%s is missing" % merged[block])
+        points, covers = read_points(merged[block])
+        table = summarise(block, points, exclusions)
+        tables.append(table)
+        section, trouble = line_report(block, table, exclusions)
+        lines += section
+        problems += trouble
+        section, bad = plan_report(block, covers)
+        lines += section + [""]
+        if bad:
+            problems.append("%d cover points of the %s's plan are neither hit nor given a reason" % (len(bad), block))
+    uncovered(tables, os.path.join(args.build, "uncovered.txt"))
+
+    failed = [verdict for verdict in verdicts if verdict[3] not in ("pass", "known failure")]
+    known = [verdict for verdict in verdicts if verdict[3] == "known failure"]
+    if not verdicts:
+        lines.append("report of the merged data of an earlier run")
+    else:
+        lines.append("%d test runs, %d did not pass%s" % (len(verdicts), len(failed),
+                     ": " + ", ".join("%s %s %s" % verdict[1:] for verdict in failed) if failed else ""))
+        if known:
+            lines.append("known failures, listed with their reasons: " + ", ".join("%s %s" % verdict[1:3] for verdict in known))
+        lines.append("wall time %.0f s (%s)" % (time.time() - begin, ", ".join(timing)))
+    problems += ["test run %s %s: %s" % verdict[1:] for verdict in failed]
+
+    text = "\n".join(lines) + "\n"
+    sys.stdout.write(text)
+    report_path = os.path.join(args.build, "report.txt")
+    with open(report_path, "w") as handle:
+        handle.write(text)
+
+    # Every section must be in the written report
+    with open(report_path) as handle:
+        written = handle.read()
+    for block in blocks:
+        for part in ("lines", "plan"):
+            if section_title(block, part) not in written:
+                problems.append("the report lacks the section '%s'" % section_title(block, part))
     if problems:
         fail("; ".join(problems))
     return 0
