@@ -43,7 +43,7 @@ module cq_seq_frame #(
     output wire [31:0] snap_rdata,
     // counted events
     output wire        ev_result,
-    output wire        ev_order,
+    output wire [ 1:0] ev_order,
     output wire [ 1:0] ev_invalid
 );
 
@@ -58,7 +58,6 @@ module cq_seq_frame #(
   localparam integer SUMMARY_CNT_W  = $clog2(SEQ_SUMMARIES + 1);
   localparam integer RAW_CNT_W      = $clog2(SEQ_RESULTS + 1);
   localparam integer RESULT_W       = 64;
-  localparam integer PENDING_W      = 4;
   localparam integer SNAP_EXP_WORD  = FRAME_WORDS;
   localparam integer SNAP_SPAN      = 16 * WORD_W;
 
@@ -559,33 +558,16 @@ module cq_seq_frame #(
   // Counted events
   // ==========================================================================
 
-  // Both types can report an order error in one cycle, and the event is one
-  // bit wide, so the second one is held and counted in a later cycle. The
-  // hold saturates, which a pair of streams of whole segments never reaches.
-  reg  [PENDING_W-1:0] order_pending_reg;
-  reg                  ev_order_reg;
-  reg  [          1:0] ev_invalid_reg;
-  wire                 order_both;
-  wire                 order_either;
-  wire                 order_held;
-
-  assign order_both   = order_event[TYPE_Z] & order_event[TYPE_X];
-  assign order_either = order_event[TYPE_Z] | order_event[TYPE_X];
-  assign order_held   = (order_pending_reg != {PENDING_W{1'b0}});
+  reg [1:0] ev_order_reg;
+  reg [1:0] ev_invalid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      order_pending_reg <= {PENDING_W{1'b0}};
-      ev_order_reg      <= 1'b0;
-      ev_invalid_reg    <= 2'b00;
+      ev_order_reg   <= 2'b00;
+      ev_invalid_reg <= 2'b00;
     end else begin
-      ev_order_reg   <= order_either | order_held;
+      ev_order_reg   <= order_event;
       ev_invalid_reg <= invalid_event;
-      if (order_both && order_pending_reg != {PENDING_W{1'b1}}) begin
-        order_pending_reg <= order_pending_reg + 1'b1;
-      end else if (!order_either && order_held) begin
-        order_pending_reg <= order_pending_reg - 1'b1;
-      end
     end
   end
 

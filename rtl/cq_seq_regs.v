@@ -67,7 +67,7 @@ module cq_seq_regs #(
     input  wire        ev_incomplete,
     input  wire        ev_round,
     input  wire        ev_result,
-    input  wire        ev_order,
+    input  wire [ 1:0] ev_order,
     input  wire [ 1:0] ev_invalid,
     input  wire        ev_program_error,
     input  wire        ev_program_irq,
@@ -387,13 +387,67 @@ module cq_seq_regs #(
   assign map_word = map_addr_bad ? {MAP_W{1'b0}} : map_rvalid ? map_rdata : map_word_reg;
 
   // ==========================================================================
+  // Event lags
+  // ==========================================================================
+  // Each event reaches this block a fixed number of cycles after its cycle
+  // at the ports. A clear is aligned to those lags, so that it meets the
+  // events of its own write cycle.
+
+  // verilog_format: off
+  localparam integer LAG_MAX        = 4;
+  localparam integer LAG_COMMANDS   = 1;
+  localparam integer LAG_LATE       = 1;
+  localparam integer LAG_FEEDBACK   = 0;
+  localparam integer LAG_COND_FALSE = 0;
+  localparam integer LAG_SLIP       = 1;
+  localparam integer LAG_BEAT       = 4;
+  localparam integer LAG_INCOMPLETE = 1;
+  localparam integer LAG_ROUNDS     = 0;
+  localparam integer LAG_RESULTS    = 1;
+  localparam integer LAG_SEGMENT    = 1;
+  localparam integer LAG_PROGRAM    = 1;
+  // verilog_format: on
+
+  // clear writes of the last LAG_MAX cycles, the newest in the low bits
+  reg  [            LAG_MAX:1] cnt_clear_pipe_reg;
+  reg  [    ERR_W*LAG_MAX-1:0] errors_clear_pipe_reg;
+  wire [ERR_W*(LAG_MAX+1)-1:0] errors_clear_history;
+  wire [            LAG_MAX:0] cnt_clear_recent;
+
+  assign errors_clear_history = {
+    errors_clear_pipe_reg, wr_errors ? s_apb_pwdata[ERR_W-1:0] : {ERR_W{1'b0}}
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_clear_pipe_reg    <= {LAG_MAX{1'b0}};
+      errors_clear_pipe_reg <= {(ERR_W * LAG_MAX) {1'b0}};
+    end else begin
+      cnt_clear_pipe_reg    <= {cnt_clear_pipe_reg[LAG_MAX-1:1], wr_cnt_clear};
+      errors_clear_pipe_reg <= errors_clear_history[ERR_W*LAG_MAX-1:0];
+    end
+  end
+
+  // a CNT_CLEAR in any of the last n cycles, at bit n
+  genvar lag;
+
+  assign cnt_clear_recent[0] = 1'b0;
+
+  generate
+    for (lag = 1; lag <= LAG_MAX; lag = lag + 1) begin : g_recent
+      assign cnt_clear_recent[lag] = |cnt_clear_pipe_reg[lag:1];
+    end
+  endgenerate
+
+  // ==========================================================================
   // Error flags
   // ==========================================================================
+  // A bit is cleared in the cycle its events of the write cycle arrive, and
+  // such an event wins over the clear.
 
-  // a new event wins over a write of one to its bit
-  reg  [ERR_W-1:0] errors_reg;
-  reg  [ERR_W-1:0] error_set;
-  wire [ERR_W-1:0] error_clear;
+  reg [ERR_W-1:0] errors_reg;
+  reg [ERR_W-1:0] error_set;
+  reg [ERR_W-1:0] error_clear;
 
   always @(*) begin
     error_set                  = {ERR_W{1'b0}};
@@ -403,13 +457,25 @@ module cq_seq_regs #(
     error_set[ERR_UNEXPECTED]  = |ev_unexpected;
     error_set[ERR_DUPLICATE]   = |ev_duplicate;
     error_set[ERR_INCOMPLETE]  = ev_incomplete;
-    error_set[ERR_ORDER]       = ev_order;
+    error_set[ERR_ORDER]       = |ev_order;
     error_set[ERR_INVALID]     = |ev_invalid;
     error_set[ERR_PROGRAM]     = ev_program_error;
     error_set[ERR_PROGRAM_IRQ] = ev_program_irq;
   end
 
-  assign error_clear = wr_errors ? s_apb_pwdata[ERR_W-1:0] : {ERR_W{1'b0}};
+  always @(*) begin
+    error_clear                  = {ERR_W{1'b0}};
+    error_clear[ERR_LATE]        = errors_clear_history[LAG_LATE*ERR_W+ERR_LATE];
+    error_clear[ERR_FEEDBACK]    = errors_clear_history[LAG_FEEDBACK*ERR_W+ERR_FEEDBACK];
+    error_clear[ERR_SLIP]        = errors_clear_history[LAG_SLIP*ERR_W+ERR_SLIP];
+    error_clear[ERR_UNEXPECTED]  = errors_clear_history[LAG_BEAT*ERR_W+ERR_UNEXPECTED];
+    error_clear[ERR_DUPLICATE]   = errors_clear_history[LAG_BEAT*ERR_W+ERR_DUPLICATE];
+    error_clear[ERR_INCOMPLETE]  = errors_clear_history[LAG_INCOMPLETE*ERR_W+ERR_INCOMPLETE];
+    error_clear[ERR_ORDER]       = errors_clear_history[LAG_SEGMENT*ERR_W+ERR_ORDER];
+    error_clear[ERR_INVALID]     = errors_clear_history[LAG_SEGMENT*ERR_W+ERR_INVALID];
+    error_clear[ERR_PROGRAM]     = errors_clear_history[LAG_PROGRAM*ERR_W+ERR_PROGRAM];
+    error_clear[ERR_PROGRAM_IRQ] = errors_clear_history[LAG_PROGRAM*ERR_W+ERR_PROGRAM_IRQ];
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -422,6 +488,9 @@ module cq_seq_regs #(
   // ==========================================================================
   // Counters
   // ==========================================================================
+  // CNT_CLEAR zeroes every counter at once, and each counter then drops the
+  // events that reach it within its lag, which are those of the write cycle
+  // and before.
 
   localparam integer NUM_COUNTERS = 12;
 
@@ -440,11 +509,12 @@ module cq_seq_regs #(
   localparam integer CNT_INVALID    = 11;
   // verilog_format: on
 
-  reg     [DATA_W-1:0] counter_reg [0:NUM_COUNTERS-1];
-  reg     [       3:0] counter_step[0:NUM_COUNTERS-1];
-  reg     [       6:0] peak_x_reg;
-  reg     [       6:0] peak_z_reg;
-  integer              counter;
+  reg     [      DATA_W-1:0] counter_reg  [0:NUM_COUNTERS-1];
+  reg     [             3:0] counter_step [0:NUM_COUNTERS-1];
+  reg     [NUM_COUNTERS-1:0] counter_hold;
+  reg     [             6:0] peak_x_reg;
+  reg     [             6:0] peak_z_reg;
+  integer                    counter;
 
   always @(*) begin
     counter_step[CNT_COMMANDS] = {3'd0, ev_cmd};
@@ -457,25 +527,43 @@ module cq_seq_regs #(
     counter_step[CNT_INCOMPLETE] = {3'd0, ev_incomplete};
     counter_step[CNT_ROUNDS] = {3'd0, ev_round};
     counter_step[CNT_RESULTS] = {3'd0, ev_result};
-    counter_step[CNT_ORDER] = {3'd0, ev_order};
+    counter_step[CNT_ORDER] = {2'd0, ev_order[1] & ev_order[0], ev_order[1] ^ ev_order[0]};
     counter_step[CNT_INVALID] = {
       2'd0, ev_invalid[1] & ev_invalid[0], ev_invalid[1] ^ ev_invalid[0]
     };
+  end
+
+  always @(*) begin
+    counter_hold                 = {NUM_COUNTERS{1'b0}};
+    counter_hold[CNT_COMMANDS]   = cnt_clear_recent[LAG_COMMANDS];
+    counter_hold[CNT_LATE]       = cnt_clear_recent[LAG_LATE];
+    counter_hold[CNT_FEEDBACK]   = cnt_clear_recent[LAG_FEEDBACK];
+    counter_hold[CNT_COND_FALSE] = cnt_clear_recent[LAG_COND_FALSE];
+    counter_hold[CNT_SLIP]       = cnt_clear_recent[LAG_SLIP];
+    counter_hold[CNT_UNEXPECTED] = cnt_clear_recent[LAG_BEAT];
+    counter_hold[CNT_DUPLICATE]  = cnt_clear_recent[LAG_BEAT];
+    counter_hold[CNT_INCOMPLETE] = cnt_clear_recent[LAG_INCOMPLETE];
+    counter_hold[CNT_ROUNDS]     = cnt_clear_recent[LAG_ROUNDS];
+    counter_hold[CNT_RESULTS]    = cnt_clear_recent[LAG_RESULTS];
+    counter_hold[CNT_ORDER]      = cnt_clear_recent[LAG_SEGMENT];
+    counter_hold[CNT_INVALID]    = cnt_clear_recent[LAG_SEGMENT];
   end
 
   always @(posedge clk) begin
     for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
       if (!rst_n || wr_cnt_clear) begin
         counter_reg[counter] <= {DATA_W{1'b0}};
-      end else begin
+      end else if (!counter_hold[counter]) begin
         counter_reg[counter] <= counter_reg[counter] +
             {{(DATA_W - 4) {1'b0}}, counter_step[counter]};
       end
     end
   end
 
+  // The occupancy seen in the cycle after a clear comes from the transfers of
+  // the write cycle, so it is left out like their counter events.
   always @(posedge clk) begin
-    if (!rst_n || wr_cnt_clear) begin
+    if (!rst_n || wr_cnt_clear || cnt_clear_pipe_reg[1]) begin
       peak_x_reg <= 7'd0;
       peak_z_reg <= 7'd0;
     end else begin

@@ -194,7 +194,7 @@ module cq_sequencer #(
   wire                       ev_incomplete;
   wire                       ev_round;
   wire                       ev_result;
-  wire                       ev_order;
+  wire [                1:0] ev_order;
   wire [                1:0] ev_invalid;
   wire                       ev_program_error;
   wire                       ev_program_irq;
