@@ -212,8 +212,10 @@ read in the next APB access sees it. A data write that increments
 the address does not update the read registers. MAP_RDATA reads zero while
 MAP_ADDR is ``NUM_FEEDLINES`` or more. Counters are 32
 bits and wrap. A counter event in the same cycle as a write to CNT_CLEAR is
-not counted. A counter, an ERRORS bit and ``irq`` follow their event within
-six cycles, so software and tests compare them once the block is idle.
+not counted, and the FIFO occupancy left by the transfers of that cycle does
+not enter PEAK_FIFO. A counter, an ERRORS bit and ``irq`` follow their event
+within six cycles, so software and tests compare them once the block is
+idle.
 
 5.2 Refused accesses
 --------------------
@@ -262,8 +264,10 @@ round completes only at the deadline.
 
 The sticky error bits are listed below. Each bit is set by its event and
 cleared by writing one to it. An event in the same cycle as the clearing
-write leaves the bit set. ``irq`` is high while any ERRORS bit is set
-together with its IRQ_ENABLE bit.
+write leaves the bit set. The events of that cycle reach the register up to
+four cycles later, so a cleared bit and ``irq`` fall up to four cycles after
+the write. ``irq`` is high while any ERRORS bit is set together with its
+IRQ_ENABLE bit.
 
 === ============== ===================================================
 Bit Name           Set by
