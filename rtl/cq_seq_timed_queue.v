@@ -3,7 +3,8 @@
 // ============================================================================
 
 module cq_seq_timed_queue #(
-    parameter integer D = 17
+    parameter integer        D          = 17,
+    parameter         [47:0] TIME_RESET = 48'd0
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
@@ -62,7 +63,18 @@ module cq_seq_timed_queue #(
   // Time base
   // ==========================================================================
   // The two counts ahead of now feed the release compares, so each compare
-  // starts from a register.
+  // starts from a register. Times wrap, and one is before another when
+  // their difference has its top bit set.
+
+  function time_before;
+    input [SEQ_TIME_W-1:0] time_a;
+    input [SEQ_TIME_W-1:0] time_b;
+    reg [SEQ_TIME_W-1:0] difference;
+    begin
+      difference  = time_a - time_b;
+      time_before = difference[SEQ_TIME_W-1];
+    end
+  endfunction
 
   reg [SEQ_TIME_W-1:0] now_reg;
   reg [SEQ_TIME_W-1:0] now_plus1_reg;
@@ -70,9 +82,9 @@ module cq_seq_timed_queue #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_reg       <= {SEQ_TIME_W{1'b0}};
-      now_plus1_reg <= {{(SEQ_TIME_W - 1) {1'b0}}, 1'b1};
-      now_plus2_reg <= {{(SEQ_TIME_W - 2) {1'b0}}, 2'd2};
+      now_reg       <= TIME_RESET;
+      now_plus1_reg <= TIME_RESET + 1'b1;
+      now_plus2_reg <= TIME_RESET + {{(SEQ_TIME_W - 2) {1'b0}}, 2'd2};
     end else begin
       now_reg       <= now_plus1_reg;
       now_plus1_reg <= now_plus2_reg;
@@ -259,14 +271,14 @@ module cq_seq_timed_queue #(
     head_due_next  = 1'b0;
     head_past_next = 1'b0;
     if (head_keep) begin
-      head_due_next  = head_time <= now_plus2_reg;
+      head_due_next  = ~time_before(now_plus2_reg, head_time);
       head_past_next = head_due_reg;
     end else if (head_shift) begin
-      head_due_next  = second_time <= now_plus2_reg;
-      head_past_next = second_time <= now_plus1_reg;
+      head_due_next  = ~time_before(now_plus2_reg, second_time);
+      head_past_next = ~time_before(now_plus1_reg, second_time);
     end else if (head_push) begin
-      head_due_next  = push_time <= now_plus2_reg;
-      head_past_next = push_time <= now_plus1_reg;
+      head_due_next  = ~time_before(now_plus2_reg, push_time);
+      head_past_next = ~time_before(now_plus1_reg, push_time);
     end
   end
 
