@@ -3,7 +3,8 @@
 // ============================================================================
 
 module cq_seq_core #(
-    parameter integer D = 17
+    parameter integer        D          = 17,
+    parameter         [47:0] TIME_RESET = 48'd0
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -159,6 +160,7 @@ module cq_seq_core #(
 
   // program time
   reg  [   SEQ_TIME_W-1:0] pt_reg;
+  reg                      pt_past_reg;
   reg  [   SEQ_TIME_W-1:0] anchor_reg;
   reg  [   SEQ_TIME_W-1:0] now_prev_reg;
 
@@ -472,6 +474,18 @@ module cq_seq_core #(
   // Program time
   // ==========================================================================
 
+  // Times wrap, and one is before another when their difference has its
+  // top bit set.
+  function time_before;
+    input [SEQ_TIME_W-1:0] time_a;
+    input [SEQ_TIME_W-1:0] time_b;
+    reg [SEQ_TIME_W-1:0] difference;
+    begin
+      difference  = time_a - time_b;
+      time_before = difference[SEQ_TIME_W-1];
+    end
+  endfunction
+
   // The anchor is now plus the offset field of the instruction in the
   // execute stage, prepared a cycle early so that START is one compare and
   // RETIME a plain load.
@@ -479,22 +493,35 @@ module cq_seq_core #(
   wire [SEQ_TIME_W-1:0] wait_time;
   wire [SEQ_TIME_W-1:0] cmd_time;
   wire                  anchor_later;
+  wire                  pt_load;
 
   assign fetch_anchor = now + {{(SEQ_TIME_W - INSN_OFFSET_W) {1'b0}},
                                ram_rdata[INSN_OFFSET_LSB+:INSN_OFFSET_W]} + 1'b1;
   assign wait_time = pt_reg + {{(SEQ_TIME_W - INSN_WAIT_W) {1'b0}}, ir_cycles};
   assign cmd_time = pt_reg + {{(SEQ_TIME_W - INSN_OFFSET_W) {1'b0}}, ir_offset};
-  assign anchor_later = anchor_reg > pt_reg;
+  assign anchor_later = time_before(pt_reg, anchor_reg) | pt_past_reg;
+  assign pt_load = fire & (kind_reg[K_WAIT] | kind_reg[K_RETIME] | kind_reg[K_START]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pt_reg <= {SEQ_TIME_W{1'b0}};
+      pt_reg <= TIME_RESET;
     end else if (fire) begin
       if (kind_reg[K_WAIT]) begin
         pt_reg <= wait_time;
       end else if (kind_reg[K_RETIME] || (kind_reg[K_START] && anchor_later)) begin
         pt_reg <= anchor_reg;
       end
+    end
+  end
+
+  // PT stays put while the core is idle, and after 2^47 cycles it would
+  // compare as ahead of now. Once PT is behind now the flag keeps it there
+  // for START until PT is loaded again.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pt_past_reg <= 1'b0;
+    end else begin
+      pt_past_reg <= ~pt_load & (pt_past_reg | time_before(pt_reg, now));
     end
   end
 
@@ -614,7 +641,7 @@ module cq_seq_core #(
   // decided from registers in c + 1.
   wire slip_cycle;
 
-  assign slip_cycle = credit_wait_reg & (now_prev_reg >= push_time_reg);
+  assign slip_cycle = credit_wait_reg & ~time_before(now_prev_reg, push_time_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
