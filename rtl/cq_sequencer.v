@@ -3,8 +3,9 @@
 // ============================================================================
 
 module cq_sequencer #(
-    parameter integer D             = 17,
-    parameter integer NUM_FEEDLINES = 80
+    parameter integer        D             = 17,
+    parameter integer        NUM_FEEDLINES = 80,
+    parameter         [47:0] TIME_RESET    = 48'd0
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -269,7 +270,8 @@ module cq_sequencer #(
   // Program core
   // ==========================================================================
   cq_seq_core #(
-      .D(D)
+      .D         (D),
+      .TIME_RESET(TIME_RESET)
   ) u_core (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -334,7 +336,8 @@ module cq_sequencer #(
   // Timed queue
   // ==========================================================================
   cq_seq_timed_queue #(
-      .D(D)
+      .D         (D),
+      .TIME_RESET(TIME_RESET)
   ) u_queue (
       .clk             (clk),
       .rst_n           (rst_n),
