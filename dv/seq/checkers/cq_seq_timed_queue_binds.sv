@@ -3,7 +3,8 @@
 // ============================================================================
 
 bind cq_seq_timed_queue cq_seq_timed_queue_checker #(
-    .D(D)
+    .D         (D),
+    .TIME_RESET(TIME_RESET)
 ) u_queue_checker (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -3,7 +3,8 @@
 // ============================================================================
 
 module cq_seq_timed_queue_checker #(
-    parameter int D = 17
+    parameter int          D          = 17,
+    parameter logic [47:0] TIME_RESET = 48'd0
 ) (
     clk,
     rst_n,
@@ -92,22 +93,34 @@ module cq_seq_timed_queue_checker #(
   logic                    drop;
   logic                    released;
   logic   [SEQ_TIME_W-1:0] release_cycle;
-  logic   [SEQ_TIME_W+1:0] earliest;
+  logic   [SEQ_TIME_W-1:0] after_push;
+  logic   [SEQ_TIME_W-1:0] after_done;
   entry_t                  head;
   logic                    late;
+  logic                    release_ahead;
 
   assign accept   = m_cmd_tvalid & m_cmd_tready;
   assign drop     = ev_feedback_late | ev_cond_false;
   assign released = m_cmd_tvalid & ~shown_waiting;
 
-  // release cycle of the head, max(timestamp, push + 2, previous done + 1)
+  // Times wrap, and a is before b when a - b has its top bit set.
+  function automatic logic time_before(logic [SEQ_TIME_W-1:0] a, logic [SEQ_TIME_W-1:0] b);
+    logic [SEQ_TIME_W-1:0] difference;
+    difference = a - b;
+    return difference[SEQ_TIME_W-1];
+  endfunction
+
+  // release cycle of the head, the latest of timestamp, push + 2 and
+  // previous done + 1
   always_comb begin
     head = (pending.size() > 0) ? pending[0] : '0;
     late = released ? (now != head.stamp) : (now != shown_stamp);
-    earliest = {2'b00, head.stamp};
-    if ({2'b00, head.pushed} + 2 > earliest) earliest = {2'b00, head.pushed} + 2;
-    if (done_seen && {2'b00, done_cycle} + 1 > earliest) earliest = {2'b00, done_cycle} + 1;
-    release_cycle = earliest[SEQ_TIME_W-1:0];
+    after_push = head.pushed + 2'd2;
+    after_done = done_cycle + 1'b1;
+    release_cycle = head.stamp;
+    if (time_before(release_cycle, after_push)) release_cycle = after_push;
+    if (done_seen && time_before(release_cycle, after_done)) release_cycle = after_done;
+    release_ahead = time_before(now, release_cycle);
   end
 
   always_ff @(posedge clk) begin
@@ -144,8 +157,8 @@ module cq_seq_timed_queue_checker #(
   // ==========================================================================
 
   a_now_starts :
-  assert property (disable iff (1'b0) !rst_n ##1 rst_n |-> now == '0)
-  else $error("now is not 0 in the first cycle after reset");
+  assert property (disable iff (1'b0) !rst_n ##1 rst_n |-> now == TIME_RESET)
+  else $error("now is not TIME_RESET in the first cycle after reset");
 
   a_now_counts :
   assert property (rst_n |=> now == $past(now) + 1'b1)
@@ -188,7 +201,7 @@ module cq_seq_timed_queue_checker #(
 
   a_no_early_wait :
   assert property (!released && !drop && !shown_waiting && !flush && pending.size() > 0 |->
-                   release_cycle > now)
+                   release_ahead)
   else $error("head held past its release cycle %0d", $sampled(release_cycle));
 
   a_drop_conditional :
