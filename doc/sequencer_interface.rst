@@ -31,7 +31,11 @@ Z ancilla s   ``433 + s``
 =======
 
 The ports of ``cq_sequencer`` are listed in the following table. The
-parameter ``NUM_FEEDLINES`` (default 80) sets the number of feedlines.
+parameter ``NUM_FEEDLINES`` (default 80) sets the number of feedlines. The
+parameter ``TIME_RESET`` (48 bits, default 0) is the value of the time in the
+first cycle after reset. The product uses 0, and a test build sets a value
+near 2^48 to run programs across the wrap of the time. It selects no mode,
+and the block behaves the same for any value.
 
 ===================== ===== ===== ==========================================
 Port                  Dir   Width Description
@@ -154,7 +158,7 @@ Offset Name             Type  Reset        Fields
 0x028  PROG_ERROR       RO    0            [9:0] address of the faulting
                                            instruction, [13:12] cause: 1
                                            illegal, 2 loop, 3 no final round
-0x02C  TIME_LO          RO    0            current time, bits 31:0; the read
+0x02C  TIME_LO          RO    TIME_RESET   current time, bits 31:0; the read
                                            latches bits 47:32 into TIME_HI
 0x030  TIME_HI          RO    0            [15:0] time bits 47:32 latched by
                                            the last TIME_LO read
@@ -321,9 +325,9 @@ The block has one clock domain and one reset. While ``rst_n`` is low,
 ``s_frame_x_tready``, ``s_frame_z_tready``, ``m_result_tvalid`` and
 ``s_apb_pready`` are low, and no transfer is taken on any port. Reset
 returns every unit to idle and every register to its reset value, clears
-the valid bit of every latest result and sets the time to zero. Only the
-program RAM and the map RAM keep their contents. In the first cycle after
-``rst_n`` rises the time reads 0, ``s_meas_tready`` and both
+the valid bit of every latest result and sets the time to ``TIME_RESET``.
+Only the program RAM and the map RAM keep their contents. In the first cycle
+after ``rst_n`` rises the time reads ``TIME_RESET``, ``s_meas_tready`` and both
 ``s_frame_*_tready`` are high, an APB access completes, and a result beat
 taken in that cycle is checked against the (empty) slot table.
 

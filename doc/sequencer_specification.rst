@@ -46,9 +46,13 @@ Round FIFO (two)       ``cq_seq_round_fifo``    64 x 146, 1R1W RAM
 Frame tracker          ``cq_seq_frame``         frames, snapshots and queues, flops
 ====================== ======================== ==================================
 
-Time is a free-running 48-bit cycle count, ``now``, which reads 0 in the
-first cycle after reset. Every rule below names cycles on that count. "Before
-cycle c" means in a cycle earlier than c.
+Time is a free-running 48-bit cycle count, ``now``, which reads the top
+parameter ``TIME_RESET`` (0 in the product) in the first cycle after reset
+and wraps from 2^48 - 1 to 0. A time ``a`` is before a time ``b`` when
+``(a - b) mod 2^48`` has its top bit set. Every comparison of times in this
+specification, ``max`` included, uses that order, and every time in flight
+must lie within 2^47 cycles of ``now``. Every rule below names cycles on that
+count. "Before cycle c" means in a cycle earlier than c.
 
 2 Program
 =========
@@ -105,7 +109,10 @@ Code   Name      Effect
 13-15  \         illegal
 ====== ========= ============================================================
 
-PT is zero after reset and is kept across runs. Additions wrap at 48 bits.
+PT reads ``TIME_RESET`` after reset and is kept across runs. Additions wrap
+at 48 bits. A PT kept by an idle core is the one time that may fall more than
+2^47 cycles behind ``now``. Once PT is before ``now``, a START takes
+``now + lead`` until PT is loaded again, however long the core was idle.
 
 2.2 Experiments
 ---------------
@@ -184,7 +191,8 @@ is read in ``E``. The rules below give every execute cycle.
 
 A stall never moves PT, so a stall that outlasts a command's timestamp makes
 that command late. A MEAS stalled for credit counts one slip cycle for every
-stall cycle ``c`` with ``c`` at or past its trigger's timestamp. A slipped
+stall cycle ``c`` with ``c`` at or past its trigger's timestamp, in the
+order of section 1. A slipped
 MEAS marks its round, and the experiment's result carries the timing flag.
 
 3 Timed queue
@@ -200,8 +208,10 @@ cycle of a command is
 
 ``R = max(timestamp, E + 3, D_prev + 1)``
 
-where ``D_prev`` is the cycle the previous command was accepted or dropped.
-In ``R`` the command is presented on ``m_cmd`` and stays until accepted. A
+where ``D_prev`` is the cycle the previous command was accepted or dropped,
+and ``max`` takes the latest in the order of section 1, so a command
+scheduled across the wrap of ``now`` is released in its cycle. In ``R`` the
+command is presented on ``m_cmd`` and stays until accepted. A
 command accepted in a cycle other than its timestamp is counted late. Two
 commands with one timestamp therefore go out in consecutive cycles, and the
 second counts as late. A trigger accepted late marks its round with the
