@@ -213,8 +213,10 @@ Offset Name             Type  Reset        Fields
                                            of the last finished experiment of
                                            the Z-check decoder, word ``w``
                                            holds data qubits ``32w`` to
-                                           ``32w + 31``; words from
-                                           ceil(D² / 32) on read zero
+                                           ``32w + 31``; bits past data
+                                           qubit D² - 1 read zero, and so
+                                           do the words from ceil(D² / 32)
+                                           on
 0x128  SNAP_Z_EXP       RO    0            [15:0] its experiment number, [16]
                                            a snapshot has been taken
 0x140  SNAP_X           RO    0            10 words at 0x140 to 0x164, as
