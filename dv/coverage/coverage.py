@@ -257,9 +257,16 @@ def read_exclusions(path):
             fields = text.split("\t")
             if fields[0] == "file":
                 continue
-            if len(fields) != 3 or not fields[2].strip():
-                fail("%s:%d: an exclusion is file, line and reason" % (path, number))
+            if len(fields) not in (3, 4) or not fields[2].strip():
+                fail("%s:%d: an exclusion is file, line, reason and optionally the source text" % (path, number))
             first, _, last = fields[1].partition("-")
+            # The source text, when given, must still be on the first line
+            if len(fields) == 4:
+                with open(os.path.join(ROOT, fields[0])) as source:
+                    text_lines = source.read().splitlines()
+                at = int(first)
+                if at > len(text_lines) or fields[3].strip() not in text_lines[at - 1]:
+                    fail("%s:%d: %s line %d no longer reads '%s'" % (path, number, fields[0], at, fields[3].strip()))
             for line in range(int(first), int(last or first) + 1):
                 exclusions[(fields[0], line)] = fields[2]
     return exclusions
