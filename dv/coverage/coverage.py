@@ -98,6 +98,10 @@ def build_jobs(build_dir, blocks, build_jobs_each):
             system["JOBS"] = str(build_jobs_each)
         binary = os.path.join(build_dir, "system", "cov", "Vcq_system_top")
         jobs.append(("system", SYSTEM_MAKEFILE, binary, system))
+    # Largest builds first, so that a limit on builds at once does not leave
+    # one of them to the end
+    order = {"system": 0, "decoder d17z": 1, "sequencer": 2}
+    jobs.sort(key=lambda job: order.get(job[0], 3))
     return jobs
 
 
