@@ -83,6 +83,7 @@ bool test_abort_states(const Options& options, uint64_t seed) {
   SeqBench bench(options, "abort_states", seed);
   prepare(bench);
   const uint32_t kUnknownQid = kQubits;  // past the last qubit, so never known
+  const uint32_t kQueueField = 0x7fu << 8;
   int results = 0;
 
   struct Case {
@@ -92,27 +93,32 @@ bool test_abort_states(const Options& options, uint64_t seed) {
     uint64_t delay;      // cycles from the run write to the abort
     int aborted_results;
     bool second_abort;   // a further abort while the first one's closing entry is pending
+    uint32_t status_mask, status_value;  // STATUS just before the abort
   };
   std::vector<Case> cases = {
-      {"error halt", {illegal(13)}, -1, 40, 0, false},
-      {"halted with the final round pending", {start(100, 0, 0), meas(4, true), end(), halt()}, -1, 40, 1, false},
-      {"branch wait outside an experiment", {branch_bit(0, kUnknownQid, 0, 0), halt()}, -1, 100, 0, false},
+      {"error halt", {illegal(13)}, -1, 40, 0, false, seqreg::STATUS_HALTED, seqreg::STATUS_HALTED},
+      {"halted with the final round pending", {start(100, 0, 0), meas(4, true), end(), halt()}, -1, 40, 1, false,
+       seqreg::STATUS_RUNNING | seqreg::STATUS_OPEN, seqreg::STATUS_OPEN},
+      {"branch wait outside an experiment", {branch_bit(0, kUnknownQid, 0, 0), halt()}, -1, 100, 0, false,
+       seqreg::STATUS_RUNNING | seqreg::STATUS_OPEN, seqreg::STATUS_RUNNING},
       {"branch wait before the first MEAS",
-       {start(100, 1, 0), branch_bit(0, kUnknownQid, 0, 0), meas(4, true), end(), halt()}, -1, 100, 1, false},
+       {start(100, 1, 0), branch_bit(0, kUnknownQid, 0, 0), meas(4, true), end(), halt()}, -1, 100, 1, false,
+       seqreg::STATUS_RUNNING | seqreg::STATUS_OPEN, seqreg::STATUS_RUNNING | seqreg::STATUS_OPEN},
       {"branch wait after the final MEAS",
-       {start(100, 0, 1), meas(4, true), branch_bit(0, kUnknownQid, 0, 0), end(), halt()}, -1, 50, 1, false},
+       {start(100, 0, 1), meas(4, true), branch_bit(0, kUnknownQid, 0, 0), end(), halt()}, -1, 50, 1, false,
+       seqreg::STATUS_RUNNING | seqreg::STATUS_OPEN, seqreg::STATUS_RUNNING | seqreg::STATUS_OPEN},
       {"queue full", {start(100, 0, 0), loop(70), play(50000, 0x2a, 1, 2), endloop(), meas(4, true), end(), halt()},
-       -1, 300, 1, false},
+       -1, 300, 1, false, kQueueField, 64u << 8},
       {"START with four experiments not joined",
        {start(100, 0, 0), meas(4, true), end(), start(100, 1, 0), meas(4, true), end(), start(100, 0, 1), meas(4, true),
         end(), start(100, 1, 1), meas(4, true), end(), start(100, 0, 0), meas(4, true), end(), halt()},
-       -1, 60, 4, false},
+       -1, 60, 4, false, seqreg::STATUS_RUNNING, seqreg::STATUS_RUNNING},
       {"slot credit",
        {start(100, 1, 1), retime(100), loop(8), meas(4, false), wait(kPeriod), endloop(), meas(4, true), end(), halt()},
-       8, 150, 1, false},
+       8, 150, 1, false, seqreg::STATUS_RUNNING, seqreg::STATUS_RUNNING},
       {"closing entry pending",
        {start(100, 0, 0), retime(100), meas(4, false), branch_bit(0, kUnknownQid, 0, 0), meas(4, true), end(), halt()},
-       1, 300, 1, true},
+       1, 300, 1, true, seqreg::STATUS_RUNNING, seqreg::STATUS_RUNNING},
   };
 
   uint32_t base = 0x100;
@@ -126,6 +132,9 @@ bool test_abort_states(const Options& options, uint64_t seed) {
     bench.run_program(program.base());
     bench.run_apb();
     bench.run_cycles(c.delay);
+    uint32_t status = bench.read_now(seqreg::STATUS);
+    if ((status & c.status_mask) != c.status_value)
+      bench.fail(std::string(c.name) + ": STATUS " + std::to_string(status) + " before the abort");
     bench.abort();
     bench.run_apb();
     if (c.second_abort) {
