@@ -32,6 +32,7 @@ constexpr int      LOOP_LEVELS   = 2;
 constexpr int      PROG_WORDS    = 1024;
 constexpr int      MAP_WORDS     = 3;
 constexpr int      PREFIX_SEGS   = 64;
+constexpr uint32_t SNAP_WORDS    = 10;
 constexpr uint32_t ID_VALUE      = 0x43530100;
 constexpr uint32_t TIMEOUT_RESET = 1000;
 
@@ -54,6 +55,21 @@ enum Cause { PERR_ILLEGAL = 1, PERR_LOOP = 2, PERR_NO_FINAL = 3 };
 uint64_t field(uint64_t word, int lsb, int width) { return (word >> lsb) & ((1ull << width) - 1); }
 
 uint64_t put(uint64_t value, int lsb, int width) { return (value & ((1ull << width) - 1)) << lsb; }
+
+// Time a is before time b when (a - b) mod 2^48 has its top bit set
+bool before(uint64_t a, uint64_t b) { return ((a - b) >> 47) & 1; }
+
+// Signed distance from b to a on the 48-bit time circle
+int64_t distance(uint64_t a, uint64_t b) {
+  uint64_t d = (a - b) & TIME_MASK;
+  return d >> 47 ? static_cast<int64_t>(d) - static_cast<int64_t>(1ull << 48) : static_cast<int64_t>(d);
+}
+
+int bits_for(int count) {
+  int bits = 0;
+  while ((1 << bits) < count) ++bits;
+  return bits;
+}
 
 }  // namespace
 
@@ -214,7 +230,8 @@ struct Logical {
 };
 
 struct QueueEntry {
-  int64_t stamp = 0;  // scheduled cycle
+  int64_t stamp = 0;  // scheduled cycle, counted like now
+  uint64_t time = 0;  // scheduled time, 48 bits
   int64_t exec = 0;
   uint64_t body = 0;  // bits 63:28 in place
   bool trigger = false;
@@ -305,6 +322,7 @@ struct Loop {
 struct Model::State {
   Params params;
   int stabs = 0, data = 0, qubits = 0, frame_words = 0;
+  uint32_t index_mask = 0x1ff;
   std::vector<std::vector<int>> support[2];
   std::vector<uint8_t> observable[2];
   bool trace = false;
@@ -314,6 +332,8 @@ struct Model::State {
   std::vector<MapEntry> map;
 
   int64_t now = 0;
+  uint64_t time(int64_t c) const { return (params.time_reset + static_cast<uint64_t>(c)) & TIME_MASK; }
+  MapEntry stored(const MapEntry& entry) const;
   std::multimap<int64_t, std::function<void(State&)>> deferred;
 
   // Registers
@@ -415,6 +435,7 @@ Model::State::State(const Params& p) : params(p) {
   data = p.d * p.d;
   qubits = data + 2 * stabs;
   frame_words = (data + 31) / 32;
+  index_mask = (1u << bits_for(data)) - 1;
   for (int type : {TYPE_Z, TYPE_X}) {
     cq::Geometry geo(p.d, type);
     support[type].resize(stabs);
@@ -425,6 +446,16 @@ Model::State::State(const Params& p) : params(p) {
   program.assign(PROG_WORDS, 0);
   map.assign(p.feedlines, MapEntry{});
   reset();
+}
+
+// Index bits above those a data qubit needs are not stored and read as zero
+MapEntry Model::State::stored(const MapEntry& entry) const {
+  std::array<int, 8> role{}, index{};
+  for (int slot = 0; slot < 8; ++slot) {
+    role[slot] = entry.role(slot);
+    index[slot] = entry.index(slot) & static_cast<int>(index_mask);
+  }
+  return MapEntry::from_slots(role, index);
 }
 
 void Model::State::reset() {
@@ -544,13 +575,14 @@ bool Model::State::head_presented(int64_t c, uint64_t* word) const {
   bool drop, unknown;
   decide(head, release, drop, unknown);
   if (drop) return false;
-  if (word) *word = head.body | (static_cast<uint64_t>(head.stamp) & 0xfffffff);
+  if (word) *word = head.body | (head.time & 0xfffffff);
   return true;
 }
 
 void Model::State::push_command(int64_t c, uint64_t body, bool trigger, int tag, uint64_t stamp) {
   QueueEntry entry;
-  entry.stamp = static_cast<int64_t>(stamp & TIME_MASK);
+  entry.time = stamp & TIME_MASK;
+  entry.stamp = c + distance(entry.time, time(c));
   entry.exec = c;
   entry.body = body;
   entry.trigger = trigger;
@@ -662,7 +694,8 @@ void Model::State::core(int64_t c) {
       final_done = any_meas = false;
       basis_x = field(w, 0, 1);
       no_reset = field(w, 1, 1);
-      pt = std::max(pt, (static_cast<uint64_t>(c) + offset) & TIME_MASK);
+      uint64_t lead = (time(c) + offset) & TIME_MASK;
+      if (before(pt, lead)) pt = lead;
       ++unclosed;
       ++started;
       break;
@@ -690,7 +723,7 @@ void Model::State::core(int64_t c) {
       const Slot& slot = slots[tag % ROUND_SLOTS];
       bool credit = !slot.busy && reserved[TYPE_X] <= RESERVE_LIMIT && reserved[TYPE_Z] <= RESERVE_LIMIT;
       // A cycle short of credit counts as a slip also when the queue is full.
-      if (!credit && static_cast<uint64_t>(c) >= stamp) {
+      if (!credit && !before(time(c), stamp)) {
         event(c, C_SLIP, ERR_SLIP);
         stall_slip = true;
       }
@@ -744,7 +777,7 @@ void Model::State::core(int64_t c) {
       break;
 
     case OP_RETIME:
-      pt = (static_cast<uint64_t>(c) + offset) & TIME_MASK;
+      pt = (time(c) + offset) & TIME_MASK;
       break;
 
     case OP_LOOP:
@@ -1217,7 +1250,7 @@ bool Model::State::read(uint32_t address, int64_t c, uint32_t& value) const {
     case REG_PC: value = pc_reg; return true;
     case REG_EXPERIMENTS: value = exp_counter; return true;
     case REG_PROG_ERROR: value = prog_error; return true;
-    case REG_TIME_LO: value = static_cast<uint32_t>(c); return true;  // time of the access cycle
+    case REG_TIME_LO: value = static_cast<uint32_t>(time(c)); return true;  // time of the access cycle
     case REG_TIME_HI: value = time_hi; return true;
     case REG_CNT_CLEAR: return true;
     case REG_CNT_COMMANDS: value = k.commands; return true;
@@ -1253,10 +1286,12 @@ bool Model::State::read(uint32_t address, int64_t c, uint32_t& value) const {
     }
     default: break;
   }
+  // The snapshot window keeps its ten words, and words past the frame read 0
   for (int type : {TYPE_Z, TYPE_X}) {
     uint32_t base = type == TYPE_X ? REG_SNAP_X : REG_SNAP_Z;
-    if (address >= base && address < base + 4u * static_cast<uint32_t>(frame_words)) {
-      value = tracker[type].snapshot.words[(address - base) / 4];
+    if (address >= base && address < base + 4u * SNAP_WORDS) {
+      uint32_t word = (address - base) / 4;
+      if (word < static_cast<uint32_t>(frame_words)) value = tracker[type].snapshot.words[word];
       return true;
     }
   }
@@ -1275,7 +1310,7 @@ bool Model::State::apb_accepts(const Inputs& in, int64_t c, bool& run_allowed) c
 void Model::State::apb(const Inputs& in, int64_t c, bool run_allowed) {
   uint32_t address = in.paddr & 0xfff;
   if (!in.pwrite) {
-    if (address == REG_TIME_LO) time_hi = static_cast<uint32_t>((static_cast<uint64_t>(c) >> 32) & 0xffff);
+    if (address == REG_TIME_LO) time_hi = static_cast<uint32_t>((time(c) >> 32) & 0xffff);
     return;
   }
 
@@ -1325,7 +1360,11 @@ void Model::State::apb(const Inputs& in, int64_t c, bool run_allowed) {
     case REG_MAP_WDATA1: map_wdata[1] = d; break;
     case REG_MAP_WDATA2:
       map_wdata[2] = d & 0xffffff;
-      map[map_addr].words = map_wdata;
+      {
+        MapEntry entry;
+        entry.words = map_wdata;
+        map[map_addr] = stored(entry);
+      }
       map_addr = (map_addr + 1) & 0x7f;
       break;
     default: break;
@@ -1474,6 +1513,7 @@ void Model::step(const Inputs& in) {
 }
 
 uint64_t Model::now() const { return static_cast<uint64_t>(state_->now); }
+uint64_t Model::time() const { return state_->time(state_->now); }
 void Model::reset() { state_->reset(); }
 const Counters& Model::counters() const { return state_->counters; }
 uint32_t Model::errors() const { return state_->errors; }
@@ -1497,9 +1537,7 @@ uint64_t Model::program_word(int address) const { return state_->program[address
 
 void Model::write_map(int feedline, const MapEntry& entry) {
   if (feedline < 0 || feedline >= state_->params.feedlines) return;
-  MapEntry stored = entry;
-  stored.words[2] &= 0xffffff;
-  state_->map[feedline] = stored;
+  state_->map[feedline] = state_->stored(entry);
 }
 
 MapEntry Model::map_entry(int feedline) const {

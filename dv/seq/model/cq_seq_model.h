@@ -18,6 +18,7 @@ namespace cqseq {
 struct Params {
   int d = 17;
   int feedlines = 80;
+  uint64_t time_reset = 0;  // now in the first cycle after reset, the top's TIME_RESET
 };
 
 // Top-level inputs in one cycle (pstrb is ignored by the block)
@@ -194,7 +195,8 @@ class Model {
   // same inputs at its end. now() is the current cycle, 0 after reset.
   Outputs outputs(const Inputs&) const;
   void step(const Inputs&);
-  uint64_t now() const;
+  uint64_t now() const;   // cycles since reset
+  uint64_t time() const;  // the block's 48-bit time
 
   // Synchronous reset. The program RAM and the map RAM keep their contents.
   void reset();
