@@ -471,7 +471,7 @@ void SeqBench::closing_reads() {
   exact_reads_ = true;
   unsettled_closing_ = 0;
   for (uint32_t addr : seqreg::kClosingReads) read(addr, nullptr);
-  for (int w = 0; w < kFrameWords; ++w) {
+  for (int w = 0; w < kSnapWords; ++w) {
     read(seqreg::SNAP_Z + 4 * w, nullptr);
     read(seqreg::SNAP_X + 4 * w, nullptr);
   }

@@ -161,5 +161,6 @@ struct TestEntry {
   std::string name;
   TestFunction function;
   uint64_t seed;
+  std::string elsewhere;  // why the test does not run in this build, empty when it does
 };
 std::vector<TestEntry>& test_registry();

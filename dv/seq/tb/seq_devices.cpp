@@ -20,7 +20,7 @@ namespace {
 // values on the outputs and resets the model at its edge.
 class ModelDevice : public SeqDevice {
  public:
-  explicit ModelDevice(bool trace) : model_(cqseq::Params{}) { model_.set_trace(trace); }
+  explicit ModelDevice(bool trace) : model_(params()) { model_.set_trace(trace); }
 
   void apply(const SeqInputs& in) override {
     in_reset_ = !in.rst_n;
@@ -78,6 +78,14 @@ class ModelDevice : public SeqDevice {
   }
 
  private:
+  static cqseq::Params params() {
+    cqseq::Params p;
+    p.d = kD;
+    p.feedlines = kFeedlines;
+    p.time_reset = kTimeReset;
+    return p;
+  }
+
   static Round pack(const std::vector<uint8_t>& bits) {
     Round round{};
     for (size_t s = 0; s < bits.size() && s < static_cast<size_t>(kStabs); ++s)
@@ -94,6 +102,32 @@ class ModelDevice : public SeqDevice {
 // ============================================================================
 // RTL through Verilator
 // ============================================================================
+// A round port is a plain integer below 65 bits and a word array above
+template <typename T>
+Round unpack(const T& port) {
+  Round round{};
+  uint64_t value = static_cast<uint64_t>(port);
+  round[0] = static_cast<uint32_t>(value);
+  round[1] = static_cast<uint32_t>(value >> 32);
+  return round;
+}
+
+template <std::size_t N>
+Round unpack(const VlWide<N>& port) {
+  Round round{};
+  for (std::size_t w = 0; w < N && w < round.size(); ++w) round[w] = port[w];
+  return round;
+}
+
+Round round_bits(Round round) {
+  for (int w = 0; w < static_cast<int>(round.size()); ++w) {
+    int low = 32 * w;
+    if (low >= kStabs) round[w] = 0;
+    else if (kStabs - low < 32) round[w] &= (1u << (kStabs - low)) - 1;
+  }
+  return round;
+}
+
 class RtlDevice : public SeqDevice {
  public:
   RtlDevice(const Options& options, uint64_t seed) : context_(new VerilatedContext) {
@@ -141,12 +175,8 @@ class RtlDevice : public SeqDevice {
     out.s_meas_tready = dut_->s_meas_tready;
     out.m_syn_x_tvalid = dut_->m_syn_x_tvalid;
     out.m_syn_z_tvalid = dut_->m_syn_z_tvalid;
-    for (int w = 0; w < 5; ++w) {
-      out.m_syn_x_tdata[w] = dut_->m_syn_x_tdata[w];
-      out.m_syn_z_tdata[w] = dut_->m_syn_z_tdata[w];
-    }
-    out.m_syn_x_tdata[4] &= 0xffff;
-    out.m_syn_z_tdata[4] &= 0xffff;
+    out.m_syn_x_tdata = round_bits(unpack(dut_->m_syn_x_tdata));
+    out.m_syn_z_tdata = round_bits(unpack(dut_->m_syn_z_tdata));
     out.m_syn_x_tuser = dut_->m_syn_x_tuser;
     out.m_syn_x_tlast = dut_->m_syn_x_tlast;
     out.m_syn_z_tuser = dut_->m_syn_z_tuser;

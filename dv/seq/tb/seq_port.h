@@ -8,19 +8,32 @@
 #include <string>
 
 // ----------------------------------------------------------------------------
-// Sizes at D = 17
+// Build sizes
 // ----------------------------------------------------------------------------
-constexpr int kD          = 17;
+#ifndef CQ_D
+#define CQ_D 17
+#endif
+#ifndef CQ_TIME_RESET
+#define CQ_TIME_RESET 0
+#endif
+
+constexpr int kD          = CQ_D;
 constexpr int kStabs      = (kD * kD - 1) / 2;
 constexpr int kData       = kD * kD;
 constexpr int kQubits     = kData + 2 * kStabs;
 constexpr int kFeedlines  = 80;
 constexpr int kFeedSlots  = 8;
 constexpr int kFrameWords = (kData + 31) / 32;
+constexpr int kSnapWords  = 10;
 constexpr int kQidX       = kData;
 constexpr int kQidZ       = kData + kStabs;
+constexpr uint64_t kTimeReset = CQ_TIME_RESET;
 
-using Round = std::array<uint32_t, 5>;  // 144 stabilizer bits
+constexpr int index_bits(int count, int bits = 0) { return (1 << bits) >= count ? bits : index_bits(count, bits + 1); }
+constexpr int kIndexMask  = (1 << index_bits(kData)) - 1;  // map index bits that are stored
+
+static_assert(kStabs <= 160, "a round holds at most 160 stabilizer bits");
+using Round = std::array<uint32_t, 5>;  // stabilizer s in bit s
 
 inline bool round_bit(const Round& round, int bit) { return (round[bit / 32] >> (bit % 32)) & 1u; }
 inline void set_round_bit(Round& round, int bit, bool value) {

@@ -85,6 +85,9 @@ int ancilla_value(const PlannedExperiment& exp, int qid) {
 
 std::string plus(int64_t value) { return (value >= 0 ? "+" : "") + std::to_string(value); }
 
+// Cycle since reset of a command's stamp field, within 2^28 cycles of reset
+int64_t stamp_cycle(uint64_t word) { return static_cast<int64_t>(((word & 0xfffffff) - kTimeReset) & 0xfffffff); }
+
 // ============================================================================
 // Instructions
 // ============================================================================
@@ -156,7 +159,7 @@ bool cplay_case(const Options& options, uint64_t seed, const char* name, int whi
   Program program;
   program.add(start(100, 0, 0));
   program.add(meas(0, false));
-  std::vector<int> qids = {kQidX + 3, kQidX + 77, kQidZ + 5, kQidZ + 140};
+  std::vector<int> qids = {kQidX + 3 % kStabs, kQidX + 77 % kStabs, kQidZ + 5 % kStabs, kQidZ + 140 % kStabs};
   if (which == 2) {
     // Unknown: released before the result can have arrived
     for (int qid : qids) program.add(cplay(20, 0x10, 1, 2, qid, 0, 0));
@@ -311,7 +314,7 @@ bool test_branch_bit(const Options& options, uint64_t seed) {
   prepare(bench);
   int index = plan(bench, 0, 0, 2);
   const PlannedExperiment& exp = bench.fabric.experiments()[index];
-  int qid = kQidX + 9;
+  int qid = kQidX + 9 % kStabs;
   bool value = ancilla_value(exp, qid);
   Program program;
   program.add(start(100, 0, 0));
@@ -558,9 +561,16 @@ bool test_err_slip(const Options& options, uint64_t seed) {
 bool test_err_unexpected(const Options& options, uint64_t seed) {
   SeqBench bench(options, "err_unexpected", seed);
   FeedMap map = FeedMap::standard();
-  // Indexes out of range for their role on the two last feedlines
-  const uint16_t ancilla_fields[] = {1u << 9 | 144, 1u << 9 | 200, 1u << 9 | 511, 2u << 9 | 144, 2u << 9 | 300};
-  const uint16_t data_fields[] = {3u << 9 | 289, 3u << 9 | 300, 3u << 9 | 511};
+  // Indexes out of range for their role on the two last feedlines, within
+  // the index bits that a small build stores
+  const int top = kIndexMask, middle = (kStabs + kIndexMask) / 2 + 1;
+  const uint16_t ancilla_fields[] = {
+      static_cast<uint16_t>(1u << 9 | kStabs), static_cast<uint16_t>(1u << 9 | (kD == 17 ? 200 : middle)),
+      static_cast<uint16_t>(1u << 9 | top), static_cast<uint16_t>(2u << 9 | kStabs),
+      static_cast<uint16_t>(2u << 9 | (kD == 17 ? 300 : top))};
+  const uint16_t data_fields[] = {static_cast<uint16_t>(3u << 9 | kData),
+                                  static_cast<uint16_t>(3u << 9 | (kD == 17 ? 300 : (kData + top) / 2 + 1)),
+                                  static_cast<uint16_t>(3u << 9 | top)};
   for (int i = 0; i < 5; ++i) map.slot[78][i] = ancilla_fields[i];
   for (int i = 0; i < 3; ++i) map.slot[79][i] = data_fields[i];
   prepare(bench, map);
@@ -686,9 +696,9 @@ bool test_timeout_floor(const Options& options, uint64_t seed) {
 bool test_frame_words(const Options& options, uint64_t seed) {
   SeqBench bench(options, "frame_words", seed);
   prepare(bench);
-  bench.decoder_z.resize_segment(0, 0, 6);
+  bench.decoder_z.resize_segment(0, 0, std::min(6, kFrameWords - 1));
   bench.decoder_x.resize_segment(0, 1, 0);
-  bench.decoder_x.resize_segment(1, 0, 12);
+  bench.decoder_x.resize_segment(1, 0, kFrameWords + 2);
   Program program;
   for (int e = 0; e < 2; ++e) {
     plan(bench, e, 0, 2 * kD, 0.01, 0.01);
@@ -700,7 +710,7 @@ bool test_frame_words(const Options& options, uint64_t seed) {
     uint64_t first = bench.results()[0].word, second = bench.results()[1].word;
     if (!seqreg::result_valid(first)) bench.fail("short segments marked the result invalid");
     if (seqreg::result_valid(second) || !((second >> 24) & 1))
-      bench.fail("a segment with twelve data words is not an X-check order error");
+      bench.fail("a segment with two data words too many is not an X-check order error");
   }
   return conclude(bench);
 }
@@ -1338,8 +1348,10 @@ bool test_first_cycle(const Options& options, uint64_t seed) {
   program.add(halt());
   bench.load_program(program);
   bench.read(seqreg::TIME_LO, [&bench](uint32_t data, bool, uint64_t cycle) {
-    if (cycle != 0 || data != 0) bench.fail("first access after reset at cycle " + std::to_string(cycle) +
-                                            " read TIME_LO " + std::to_string(data) + ", expected 0 at cycle 0");
+    uint32_t first = static_cast<uint32_t>(kTimeReset);
+    if (cycle != 0 || data != first)
+      bench.fail("first access after reset at cycle " + std::to_string(cycle) + " read TIME_LO " +
+                 std::to_string(data) + ", expected " + std::to_string(first) + " at cycle 0");
   });
   bench.reset(5, true);
   bench.override_inputs = [&bench](SeqInputs& in) {
@@ -1411,13 +1423,13 @@ bool test_sr02(const Options& options, uint64_t seed) {
     program.add(start(30, e & 1, 0));
     program.add(loop(16));
     program.add(meas(0, false));
-    program.add(cplay(2, 0x30, 1, 1, kQidZ + 7, 0, 0));
-    program.add(cplay(4, 0x31, 1, 1, kQidX + 7, 0, 1));
+    program.add(cplay(2, 0x30, 1, 1, kQidZ + 7 % kStabs, 0, 0));
+    program.add(cplay(4, 0x31, 1, 1, kQidX + 7 % kStabs, 0, 1));
     program.add(wait(kPeriod));
     program.add(endloop());
     program.add(meas(0, true));
     program.add(cplay(2, 0x32, 1, 1, 5, 0, 0));
-    program.add_to(branch_bit(0, kQidZ + 7, 1, 0), "next" + std::to_string(e));
+    program.add_to(branch_bit(0, kQidZ + 7 % kStabs, 1, 0), "next" + std::to_string(e));
     program.add(play(0, 0x34, 0, 0));
     program.label("next" + std::to_string(e));
     program.add(play(0, 0x33, 0, 0));
@@ -1510,7 +1522,7 @@ bool test_sr05(const Options& options, uint64_t seed) {
 bool test_lat_cond(const Options& options, uint64_t seed) {
   SeqBench bench(options, "lat_cond", seed);
   prepare(bench);
-  const int latency = 300, trials = 24, qid = kQidZ + 20;
+  const int latency = 300, trials = 24, qid = kQidZ + 20 % kStabs;
   bench.fabric.set_latency(latency, latency);
   bench.fabric.first_feedline = feedline_of(qid);
   plan(bench, 0, 0, trials);
@@ -1538,7 +1550,7 @@ bool test_lat_cond(const Options& options, uint64_t seed) {
   for (const CommandRecord& command : bench.commands()) {
     int kind = static_cast<int>(command.word >> 62);
     int target = static_cast<int>((command.word >> 52) & 0x3ff);
-    if (kind == 1) trigger_stamp.push_back(static_cast<int64_t>(command.word & 0xfffffff));
+    if (kind == 1) trigger_stamp.push_back(stamp_cycle(command.word));
     if (kind == 0 && target >= 0x200 && target < 0x200 + trials) released[target - 0x200] = command.presented;
   }
   int64_t earliest = INT64_MAX, latest_dropped = INT64_MIN;
@@ -1562,7 +1574,7 @@ bool test_lat_cond(const Options& options, uint64_t seed) {
 bool test_lat_branch(const Options& options, uint64_t seed) {
   SeqBench bench(options, "lat_branch", seed);
   prepare(bench);
-  const int trials = 8, qid = kQidZ + 60;
+  const int trials = 8, qid = kQidZ + 60 % kStabs;
   bench.fabric.set_latency(300, 300);  // readouts in trigger order
   plan(bench, 0, 0, trials);
   std::vector<uint64_t> beat_cycle;
@@ -1664,10 +1676,10 @@ bool test_lat_result(const Options& options, uint64_t seed) {
 // ============================================================================
 void register_tests() {
   auto& tests = test_registry();
-  auto add = [&tests](const char* name, TestFunction function) {
+  auto add = [&tests](const char* name, TestFunction function, std::string elsewhere = "") {
     uint64_t seed = 1469598103934665603ull;
     for (const char* c = name; *c; ++c) seed = (seed ^ static_cast<uint8_t>(*c)) * 1099511628211ull;
-    tests.push_back({name, function, seed & 0xffffff});
+    tests.push_back({name, function, seed & 0xffffff, elsewhere});
   };
   add("nop", test_nop);
   add("start", test_start);
@@ -1758,9 +1770,11 @@ int main(int argc, char** argv) {
     }
   }
   if (list) {
-    for (const TestEntry& entry : test_registry()) std::printf("%s\n", entry.name.c_str());
+    for (const TestEntry& entry : test_registry())
+      if (entry.elsewhere.empty()) std::printf("%s\n", entry.name.c_str());
     return 0;
   }
+  std::printf("build D=%d TIME_RESET=0x%012" PRIx64 "\n", kD, kTimeReset);
 
   std::vector<std::string> wanted;
   size_t from = 0;
@@ -1772,9 +1786,17 @@ int main(int argc, char** argv) {
   }
   int passed = 0, failed = 0;
   for (const TestEntry& entry : test_registry()) {
-    bool chosen = false;
-    for (const std::string& name : wanted) chosen |= name == "all" || name == entry.name;
-    if (!chosen) continue;
+    bool named = false, all = false;
+    for (const std::string& name : wanted) {
+      named |= name == entry.name;
+      all |= name == "all";
+    }
+    if (!named && !(all && entry.elsewhere.empty())) continue;
+    if (!entry.elsewhere.empty()) {
+      std::printf("FAIL %s (not run in this build: %s)\n", entry.name.c_str(), entry.elsewhere.c_str());
+      ++failed;
+      continue;
+    }
     uint64_t seed = options.seed_given ? options.seed : entry.seed;
     auto begin = std::chrono::steady_clock::now();
     bool ok = entry.function(options, seed);
