@@ -54,66 +54,121 @@ SEQ_MODEL_SRCS = $(filter-out %_test.cpp %_main.cpp,$(wildcard $(SEQ_DIR)/model/
 SEQ_MODEL_HDRS = $(wildcard $(SEQ_DIR)/model/*.h)
 DEC_MODEL_SRCS := $(DV_DIR)/model/cq_geometry.cpp $(DV_DIR)/model/cq_window.cpp $(DV_DIR)/model/cq_stream.cpp
 DEC_MODEL_HDRS := $(DV_DIR)/model/cq_model.h
-TB_SRCS       := $(addprefix $(SEQ_DIR)/tb/,seq_agents.cpp seq_bench.cpp seq_devices.cpp seq_tests.cpp)
+TB_SRCS       := $(sort $(wildcard $(SEQ_DIR)/tb/*.cpp))
 TB_HDRS       := $(wildcard $(SEQ_DIR)/tb/*.h)
 
 CXX_INCLUDES  := -I$(SEQ_DIR)/tb -I$(SEQ_DIR)/model -I$(DV_DIR)/model
 
-RTL_BIN   := $(BUILD)/rtl/Vcq_sequencer
-SIM_BIN   := $(BUILD)/sim/Vcq_sequencer
-MODEL_BIN := $(BUILD)/model_only/seq_tb
-
 # ----------------------------------------------------------------------------
 # Builds
 # ----------------------------------------------------------------------------
-$(RTL_BIN): $(wildcard $(RTL_LIST)) $(RTL_FILES) $(ROOT)/rtl/cq_seq_defs.vh $(CHECKERS) $(TB_SRCS) $(TB_HDRS) \
-            $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MODEL_SRCS) $(DEC_MODEL_HDRS)
-	@mkdir -p $(BUILD)/rtl
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --top-module cq_sequencer --Mdir $(BUILD)/rtl \
-	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SEQ_RTL" \
+# The shipped size (D = 17), one small size, and a build whose time starts
+# 6,000 cycles before it wraps at 2^48, so every test program crosses the
+# wrap. Each has its own RTL and model-only binary.
+SMALL_D     ?= 3
+WRAP_D      ?= 17
+WRAP_RESET  ?= FFFFFFFFE890
+BUILD_NAMES := d17 d$(SMALL_D) wrap
+
+d17_FLAGS               :=
+d$(SMALL_D)_FLAGS       := -GD=$(SMALL_D)
+wrap_FLAGS              := -GD=$(WRAP_D) "-GTIME_RESET=48'h$(WRAP_RESET)"
+d17_DEFINES             := -DCQ_D=17
+d$(SMALL_D)_DEFINES     := -DCQ_D=$(SMALL_D)
+wrap_DEFINES            := -DCQ_D=$(WRAP_D) -DCQ_TIME_RESET=0x$(WRAP_RESET)ull
+
+# The D = 17 binary keeps its folder, which the mutant runs read.
+d17_DIR                 := rtl
+d$(SMALL_D)_DIR         := rtl_d$(SMALL_D)
+wrap_DIR                := rtl_wrap
+
+# Builds that make test and test-seeds run on the RTL; the others run
+# against the model alone until their RTL is in
+RTL_BUILDS   ?= d17
+MODEL_BUILDS ?= $(filter-out $(RTL_BUILDS),$(BUILD_NAMES))
+
+rtl_bin   = $(BUILD)/$($(1)_DIR)/Vcq_sequencer
+model_bin = $(BUILD)/model_$(1)/seq_tb
+RTL_BIN   := $(call rtl_bin,d17)
+SIM_BIN   := $(BUILD)/sim/Vcq_sequencer
+
+RTL_DEPS   = $(wildcard $(RTL_LIST)) $(RTL_FILES) $(ROOT)/rtl/cq_seq_defs.vh $(CHECKERS) $(TB_SRCS) $(TB_HDRS) \
+             $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MODEL_SRCS) $(DEC_MODEL_HDRS)
+MODEL_DEPS = $(TB_SRCS) $(TB_HDRS) $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MODEL_SRCS) $(DEC_MODEL_HDRS)
+
+define rtl_build
+$(call rtl_bin,$(1)): $(RTL_DEPS)
+	@mkdir -p $(BUILD)/$($(1)_DIR)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $($(1)_FLAGS) --top-module cq_sequencer --Mdir $(BUILD)/$($(1)_DIR) \
+	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SEQ_RTL $($(1)_DEFINES)" \
 	  $(RTL_ARGS) $(CHECKERS) $(TB_SRCS) $(SEQ_MODEL_SRCS) $(DEC_MODEL_SRCS) \
-	  > $(BUILD)/rtl.build.log 2>&1 || (tail -40 $(BUILD)/rtl.build.log; exit 1)
+	  > $(BUILD)/$(1).build.log 2>&1 || (tail -40 $(BUILD)/$(1).build.log; exit 1)
+endef
+
+define model_build
+$(call model_bin,$(1)): $(MODEL_DEPS)
+	@mkdir -p $$(dir $$@)
+	$(CXX) -std=c++17 $(CXX_OPT) -Wall $(CXX_INCLUDES) $($(1)_DEFINES) $(TB_SRCS) $(SEQ_MODEL_SRCS) $(DEC_MODEL_SRCS) -o $$@
+endef
+
+$(foreach name,$(BUILD_NAMES),$(eval $(call rtl_build,$(name))))
+$(foreach name,$(BUILD_NAMES),$(eval $(call model_build,$(name))))
 
 # The same testbench built by the simulator's Verilator-compatible front end
-$(SIM_BIN): $(wildcard $(RTL_LIST)) $(RTL_FILES) $(ROOT)/rtl/cq_seq_defs.vh $(CHECKERS) $(TB_SRCS) $(TB_HDRS) \
-            $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MODEL_SRCS) $(DEC_MODEL_HDRS)
+$(SIM_BIN): $(RTL_DEPS)
 	@mkdir -p $(BUILD)/sim
 	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) --top-module cq_sequencer --Mdir $(BUILD)/sim \
 	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SEQ_RTL" \
 	  $(RTL_ARGS) $(CHECKERS) $(TB_SRCS) $(SEQ_MODEL_SRCS) $(DEC_MODEL_SRCS) \
 	  > $(BUILD)/sim.build.log 2>&1 || (tail -40 $(BUILD)/sim.build.log; exit 1)
 
-# The agents against the model alone, without the RTL
-$(MODEL_BIN): $(TB_SRCS) $(TB_HDRS) $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MODEL_SRCS) $(DEC_MODEL_HDRS)
-	@mkdir -p $(dir $@)
-	$(CXX) -std=c++17 $(CXX_OPT) -Wall $(CXX_INCLUDES) $(TB_SRCS) $(SEQ_MODEL_SRCS) $(DEC_MODEL_SRCS) -o $@
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# One run of a binary: TEST in its build, the log named by the build. A named
+# test runs only in the builds that list it, and a name no build lists fails.
+# $(1) binary, $(2) log, $(3) extra arguments
+define run_one
+tests=$(TEST); \
+if [ "$(TEST)" != all ]; then \
+  tests=$$($(1) +list | grep -Fx -f <(echo "$(TEST)" | tr , '\n') | paste -sd, -); \
+fi; \
+if [ -n "$$tests" ]; then \
+  (cd $(BUILD)/logs && $(1) $(3) +test=$$tests $(EXTRA) > $(2) 2>&1; echo "exit $$?" >> $(2)); \
+else rm -f $(2); fi
+endef
+
+ALL_LOGS = $(wildcard $(BUILD)/logs/run_*.log)
+check_named = $(if $(filter all,$(TEST)),,if [ -z "$$(ls $(BUILD)/logs/run_*.log 2>/dev/null)" ]; then \
+  echo "FAIL no build runs $(TEST)"; echo "0 passed, 1 failed"; exit 1; fi;)
 
 # ----------------------------------------------------------------------------
 # Entry points
 # ----------------------------------------------------------------------------
-.PHONY: build build-model build-sim test test-seeds test-known test-model test-sim list clean
+.PHONY: build build-model build-sim build-all test test-seeds test-known test-model test-sim list clean
 
 build: $(RTL_BIN)
-build-model: $(MODEL_BIN)
+build-model: $(foreach name,$(BUILD_NAMES),$(call model_bin,$(name)))
 build-sim: $(SIM_BIN)
+build-all: $(foreach name,$(BUILD_NAMES),$(call rtl_bin,$(name)))
 
-# One build, then every test (or TEST=name SEED=n). The log keeps the exit
-# code, and the summary ends with the "N passed, N failed" line.
-test: $(RTL_BIN)
-	@mkdir -p $(BUILD)/logs
-	@cd $(BUILD)/logs && $(RTL_BIN) $(RUN_FLAGS) +test=$(TEST) $(SEED_ARG) $(EXTRA) > $(BUILD)/logs/$(TEST).log 2>&1; \
-	  echo "exit $$?" >> $(BUILD)/logs/$(TEST).log
-	@$(SUMMARY) $(KNOWN) $(BUILD)/logs/$(TEST).log
+# Every build once: TEST (default all) in the RTL builds of RTL_BUILDS and
+# against the model in the others. The summary ends with the one
+# "N passed, N failed" line.
+test: $(foreach name,$(RTL_BUILDS),$(call rtl_bin,$(name))) $(foreach name,$(MODEL_BUILDS),$(call model_bin,$(name)))
+	@mkdir -p $(BUILD)/logs && rm -f $(BUILD)/logs/run_*.log
+	@$(foreach name,$(RTL_BUILDS),$(call run_one,$(call rtl_bin,$(name)),$(BUILD)/logs/run_$(name).log,$(RUN_FLAGS) $(SEED_ARG));)
+	@$(foreach name,$(MODEL_BUILDS),$(call run_one,$(call model_bin,$(name)),$(BUILD)/logs/run_$(name)_model.log,$(SEED_ARG));)
+	@$(check_named) $(SUMMARY) $(KNOWN) $(BUILD)/logs/run_*.log
 
-# Every test once per seed of SEEDS
-test-seeds: $(RTL_BIN)
-	@mkdir -p $(BUILD)/logs
+# Every test once per seed of SEEDS, in the same builds
+test-seeds: $(foreach name,$(RTL_BUILDS),$(call rtl_bin,$(name))) $(foreach name,$(MODEL_BUILDS),$(call model_bin,$(name)))
+	@mkdir -p $(BUILD)/logs && rm -f $(BUILD)/logs/run_*.log
 	@for seed in $(SEEDS); do \
-	  log=$(BUILD)/logs/$(TEST)_seed$$seed.log; \
-	  (cd $(BUILD)/logs && $(RTL_BIN) $(RUN_FLAGS) +test=$(TEST) +seed=$$seed $(EXTRA) > $$log 2>&1; \
-	   echo "exit $$?" >> $$log); \
+	  $(foreach name,$(RTL_BUILDS),$(call run_one,$(call rtl_bin,$(name)),$(BUILD)/logs/run_$(name)_seed$$seed.log,$(RUN_FLAGS) +seed=$$seed);) \
+	  $(foreach name,$(MODEL_BUILDS),$(call run_one,$(call model_bin,$(name)),$(BUILD)/logs/run_$(name)_model_seed$$seed.log,+seed=$$seed);) \
 	done
-	@$(SUMMARY) $(KNOWN) $(foreach seed,$(SEEDS),$(BUILD)/logs/$(TEST)_seed$(seed).log)
+	@$(check_named) $(SUMMARY) $(KNOWN) $(BUILD)/logs/run_*.log
 
 # The listed known failures alone, each expected to fail still
 test-known: $(RTL_BIN)
@@ -130,15 +185,15 @@ test-sim: $(SIM_BIN)
 	  echo "exit $$?" >> $(BUILD)/logs/sim_$(TEST).log
 	@$(SUMMARY) $(KNOWN) $(BUILD)/logs/sim_$(TEST).log
 
-# The model against itself, so every test is expected to pass
-test-model: $(MODEL_BIN)
-	@mkdir -p $(BUILD)/logs
-	@cd $(BUILD)/logs && $(MODEL_BIN) +test=$(TEST) $(SEED_ARG) $(EXTRA) > $(BUILD)/logs/model_$(TEST).log 2>&1; \
-	  echo "exit $$?" >> $(BUILD)/logs/model_$(TEST).log
-	@$(SUMMARY) /dev/null $(BUILD)/logs/model_$(TEST).log
+# The agents against the model alone in every build, so every test is
+# expected to pass
+test-model: $(foreach name,$(BUILD_NAMES),$(call model_bin,$(name)))
+	@mkdir -p $(BUILD)/logs && rm -f $(BUILD)/logs/run_*.log
+	@$(foreach name,$(BUILD_NAMES),$(call run_one,$(call model_bin,$(name)),$(BUILD)/logs/run_$(name)_model.log,$(SEED_ARG));)
+	@$(check_named) $(SUMMARY) /dev/null $(BUILD)/logs/run_*.log
 
-list: $(MODEL_BIN)
-	@$(MODEL_BIN) +list
+list: $(foreach name,$(BUILD_NAMES),$(call model_bin,$(name)))
+	@$(foreach name,$(BUILD_NAMES),echo "$(name):"; $(call model_bin,$(name)) +list | sed 's/^/  /';)
 
 clean:
 	rm -rf $(BUILD)
