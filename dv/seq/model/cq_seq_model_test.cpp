@@ -55,7 +55,7 @@ struct FrameWord {
 };
 
 struct Bench {
-  Model model{Params{}};
+  Model model;
   int64_t now = 0;
 
   // Fabric: result value of a QID in the readout of a tag, and whether it is sent
@@ -74,7 +74,7 @@ struct Bench {
   int64_t cmd_valid_since = -1, result_valid_since = -1, syn_valid_since[2] = {-1, -1};
   Outputs last;
 
-  Bench() {
+  explicit Bench(const Params& params = Params{}) : model(params) {
     for (int f = 0; f < 73; ++f) {
       std::array<int, 8> role{}, index{};
       for (int i = 0; i < 8; ++i) {
@@ -938,6 +938,113 @@ void test_windows() {
   }
 }
 
+// ----------------------------------------------------------------------------
+// Small build
+// ----------------------------------------------------------------------------
+// At D = 3 a map index keeps four bits, a round has four stabilizers and a
+// frame one word, and the rest of the snapshot window reads 0.
+void test_small() {
+  Params params;
+  params.d = 3;
+  Bench b(params);
+  CHECK(b.read(REG_PARAMS) == (3u | 80u << 8 | 4u << 16 | 64u << 20), "PARAMS %x", b.read(REG_PARAMS));
+
+  // Slot 0 X ancilla 0x1f3 stored as 3, slot 1 data 0x1ff stored as 15
+  b.write(REG_MAP_ADDR, 0);
+  b.write(REG_MAP_WDATA0, (1u << 9 | 0x1f3) | (3u << 9 | 0x1ff) << 11);
+  b.write(REG_MAP_WDATA1, 0);
+  b.write(REG_MAP_WDATA2, 0);
+  b.write(REG_MAP_ADDR, 0);
+  CHECK(b.read(REG_MAP_RDATA0) == ((1u << 9 | 3) | (3u << 9 | 15) << 11), "map index bits %x",
+        b.read(REG_MAP_RDATA0));
+  CHECK(b.model.map_entry(0).index(0) == 3 && b.model.map_entry(0).role(1) == ROLE_DATA, "stored entry");
+
+  bool err = true;
+  for (uint32_t word = 0; word < 10; ++word) {
+    b.read(REG_SNAP_Z + 4 * word, &err);
+    CHECK(!err, "SNAP_Z word %u mapped", word);
+    CHECK(b.read(REG_SNAP_X + 4 * word) == 0, "SNAP_X word %u", word);
+  }
+  b.read(REG_SNAP_Z + 40, &err);
+  CHECK(!err, "SNAP_Z_EXP mapped");
+
+  // One round with X ancilla 1 and Z ancilla 2 set, basis X in reset mode:
+  // X-check outcomes are sent as read, Z-check against round 0
+  b.write(REG_ROUND_TIMEOUT, 40);
+  std::array<int, 8> role{}, index{};
+  for (int s = 0; s < 4; ++s) {
+    role[s] = ROLE_X;
+    index[s] = s;
+    role[4 + s] = ROLE_Z;
+    index[4 + s] = s;
+  }
+  b.model.write_map(1, MapEntry::from_slots(role, index));
+  b.load({insn_start(0, false, true), insn_retime(20), insn_meas(0, 7, 1, 2, false), insn_wait(100),
+          insn_meas(0, 7, 1, 2, false), insn_wait(100), insn_meas(0, 8, 1, 2, true), insn(OP_END), insn(OP_HALT)});
+  b.start_run();
+  for (int k = 0; k < 400; ++k) {
+    Inputs in;
+    if (!b.commands.empty() && b.now == b.commands.back().cycle + 10 && Command::decode(b.commands.back().word).kind == 1) {
+      in.meas_tvalid = true;
+      in.meas_tdata = 0x22u | 0xffu << 8 | 1u << 16 | static_cast<uint32_t>(Command::decode(b.commands.back().word).tag) << 24;
+    }
+    b.beats.clear();
+    b.cycle(in);
+  }
+  CHECK(b.syn[1].size() == 3 && b.syn[0].size() == 3, "three rounds of each type, got %zu %zu", b.syn[1].size(),
+        b.syn[0].size());
+  if (b.syn[1].size() == 3 && b.syn[0].size() == 3) {
+    CHECK(b.syn[1][0].word == std::vector<uint8_t>({0, 1, 0, 0}), "X word of round 0");
+    CHECK(b.syn[0][0].word == std::vector<uint8_t>({0, 0, 0, 0}) && b.syn[0][1].word == b.syn[0][0].word,
+          "Z words against round 0");
+    CHECK(b.syn[1][2].user && b.syn[1][2].last && b.syn[0][2].word == b.syn[0][1].word, "closing round");
+  }
+  CHECK(b.model.counters().incomplete == 1 && b.model.counters().unexpected == 0, "final filled, counts %u %u",
+        b.model.counters().incomplete, b.model.counters().unexpected);
+}
+
+// ----------------------------------------------------------------------------
+// Time wrap
+// ----------------------------------------------------------------------------
+// Time starts 200 cycles before 2^48, so cycle 200 after reset is time 0.
+// RETIME at a + 3 = 4 puts PT at time 2^48 - 176, and plays at offsets 150,
+// 175, 176 and 177 go out at cycles 174, 199, 200 and 201, a second play at
+// 177 one cycle late.
+void test_time_wrap() {
+  Params params;
+  params.time_reset = (1ull << 48) - 200;
+  Bench b(params);
+  uint32_t low = b.read(REG_TIME_LO);
+  CHECK(low == static_cast<uint32_t>(params.time_reset + 1) && b.read(REG_TIME_HI) == 0xffff, "time before the wrap");
+  b.model.reset();
+  b.now = 0;
+  b.load({insn_retime(20), insn_play(150, 1, 0, 0), insn_play(175, 2, 0, 0), insn_play(176, 3, 0, 0),
+          insn_play(177, 4, 0, 0), insn_play(177, 5, 0, 0), insn(OP_HALT)});
+  int64_t a = b.start_run();
+  CHECK(a == 1, "run at %lld", (long long)a);
+  b.run(260);
+  const int64_t want[] = {174, 199, 200, 201, 202};
+  CHECK(b.commands.size() == 5, "five plays, got %zu", b.commands.size());
+  for (size_t k = 0; k < b.commands.size() && k < 5; ++k) {
+    uint64_t time = (params.time_reset + static_cast<uint64_t>(want[k] - (k == 4))) & ((1ull << 48) - 1);
+    CHECK(b.commands[k].cycle == want[k] && b.commands[k].first_valid == want[k] &&
+              Command::decode(b.commands[k].word).stamp == (time & 0xfffffff),
+          "play %zu at %lld stamp %x", k, (long long)b.commands[k].cycle, Command::decode(b.commands[k].word).stamp);
+  }
+  CHECK(b.model.counters().late == 1, "late %u", b.model.counters().late);
+  CHECK(b.read(REG_TIME_LO) < 100 && b.read(REG_TIME_HI) == 0, "time after the wrap");
+
+  // START after a RETIME: now + lead is past the wrap, so it is the later time
+  Bench s(params);
+  s.load({insn_retime(0), insn_start(300, false, false), insn_play(0, 9, 0, 0), insn_meas(0, 8, 1, 2, true),
+          insn(OP_END), insn(OP_HALT)});
+  int64_t run = s.start_run();
+  s.run(400);
+  CHECK(!s.commands.empty() && s.commands[0].cycle == run + 4 + 300 && Command::decode(s.commands[0].word).target == 9,
+        "play after START at %lld, want %lld", s.commands.empty() ? -1LL : (long long)s.commands[0].cycle,
+        (long long)(run + 304));
+}
+
 }  // namespace
 
 int main() {
@@ -957,6 +1064,7 @@ int main() {
       {"frame_ready", test_frame_ready},   {"duplicate", test_duplicate},
       {"reset", test_reset},               {"abort_final", test_abort_final},
       {"abort_presented", test_abort_presented}, {"windows", test_windows},
+      {"small", test_small},               {"time_wrap", test_time_wrap},
   };
   int passed = 0, failed = 0;
   for (const Case& c : cases) {
