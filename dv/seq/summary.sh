@@ -55,8 +55,10 @@ for log in "$@"; do
     failed=$((failed + 1))
   fi
 done
+# Runs against the model alone pass every test, so only RTL logs count here
+rtl_logs=$(for log in "$@"; do case $(basename "$log") in *_model*) ;; *) echo "$log" ;; esac; done)
 for test in $(grep -v '^#' "$known_list" | awk 'NF {print $1}'); do
-  if cat "$@" 2>/dev/null | grep -q "^PASS $test "; then
+  if [ -n "$rtl_logs" ] && cat $rtl_logs 2>/dev/null | grep -q "^PASS $test "; then
     echo "NOTE $test is listed as a known failure but passed"
   fi
 done

@@ -168,6 +168,7 @@ void SeqBench::clear_agents() {
   commands_.clear();
   results_.clear();
   cmd_presenting_ = result_presenting_ = false;
+  held_cmd_ = held_result_ = held_syn_x_ = held_syn_z_ = Held{};
   actions_.clear();
 }
 
@@ -357,7 +358,23 @@ void SeqBench::compare(const SeqInputs& in, const SeqOutputs& got, const SeqOutp
   if (settled(irq_changed_)) one("irq", exp.irq, got.irq, 1);
 }
 
+void SeqBench::check_stream(const char* port, Held& held, bool valid, bool ready, uint64_t data, const Round& round) {
+  if (held.valid && (!valid || data != held.data || round != held.round))
+    fail(std::string(port) + " withdrawn or changed while waiting for ready");
+  held.valid = valid && !ready;
+  held.data = data;
+  held.round = round;
+}
+
 void SeqBench::observe(const SeqInputs& in, const SeqOutputs& out) {
+  const Round none{};
+  check_stream("m_cmd", held_cmd_, out.m_cmd_tvalid, in.m_cmd_tready, out.m_cmd_tdata, none);
+  check_stream("m_result", held_result_, out.m_result_tvalid, in.m_result_tready, out.m_result_tdata, none);
+  check_stream("m_syn_x", held_syn_x_, out.m_syn_x_tvalid, in.m_syn_x_tready,
+               out.m_syn_x_tuser | static_cast<uint64_t>(out.m_syn_x_tlast) << 1, out.m_syn_x_tdata);
+  check_stream("m_syn_z", held_syn_z_, out.m_syn_z_tvalid, in.m_syn_z_tready,
+               out.m_syn_z_tuser | static_cast<uint64_t>(out.m_syn_z_tlast) << 1, out.m_syn_z_tdata);
+
   if (out.m_cmd_tvalid && !cmd_presenting_) {
     commands_.push_back({out.m_cmd_tdata, now_, 0});
     cmd_presenting_ = true;

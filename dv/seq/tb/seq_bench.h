@@ -146,6 +146,15 @@ class SeqBench {
   bool exact_reads_ = false;
   int unsettled_closing_ = 0;
 
+  // Stream rules: a valid held without ready stays high with its data
+  struct Held {
+    bool valid = false;
+    uint64_t data = 0;
+    Round round{};
+  };
+  void check_stream(const char* port, Held& held, bool valid, bool ready, uint64_t data, const Round& round);
+  Held held_cmd_, held_result_, held_syn_x_, held_syn_z_;
+
   std::vector<CommandRecord> commands_;
   std::vector<ResultRecord> results_;
   bool cmd_presenting_ = false, result_presenting_ = false;

@@ -1672,6 +1672,467 @@ bool test_lat_result(const Options& options, uint64_t seed) {
 }
 
 // ============================================================================
+// START stall
+// ============================================================================
+// Ten short experiments with m_result_tready low: four results fill the
+// result FIFO, four more experiments fill both summary queues, and the START
+// of the ninth waits until the results drain.
+bool test_start_stall(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "start_stall", seed);
+  prepare(bench);
+  const int experiments = 10, held = 8;
+  Program program;
+  std::vector<uint32_t> end_address;
+  for (int e = 0; e < experiments; ++e) {
+    plan(bench, e & 1, (e >> 1) & 1, 2, 0.01, 0.01);
+    program.add(start(20, e & 1, (e >> 1) & 1));
+    for (int r = 0; r < 2; ++r) {
+      program.add(meas(4, false));
+      program.add(wait(kPeriod));
+    }
+    program.add(meas(4, true));
+    end_address.push_back(program.add(end()));
+  }
+  program.add(halt());
+
+  // Summaries held per type: last status beats accepted two or more cycles
+  // ago, less results joined. A join is seen as the result FIFO drains, so
+  // the count is exact only while m_result_tready is low.
+  const uint64_t release = 30000;
+  bench.result_ready.hold_low(0, release);
+  int last_status[2] = {0, 0};
+  std::vector<uint64_t> status_cycle[2];
+  bench.decoder_z.on_status = [&](int, bool last, uint64_t t) { if (last) status_cycle[0].push_back(t); };
+  bench.decoder_x.on_status = [&](int, bool last, uint64_t t) { if (last) status_cycle[1].push_back(t); };
+  int low_cycles[2] = {0, 0}, wrong_ready[2] = {0, 0};
+  uint64_t first_accept = 0;
+  bench.monitors.push_back([&](const SeqInputs& in, const SeqOutputs& out, uint64_t t) {
+    if (out.m_result_tvalid && in.m_result_tready && first_accept == 0) first_accept = t;
+    if (t >= release) return;
+    for (int type = 0; type < 2; ++type) {
+      last_status[type] = 0;
+      for (uint64_t c : status_cycle[type]) last_status[type] += c + 2 <= t;
+      // Results 0 to 3 join into the result FIFO, so four summaries stay in
+      // the queue once experiment 7 has finished
+      bool full = last_status[type] - 4 >= 4;
+      bool ready = type == 0 ? out.s_frame_z_tready : out.s_frame_x_tready;
+      low_cycles[type] += !ready;
+      wrong_ready[type] += ready == full;
+    }
+  });
+
+  bench.load_program(program);
+  bench.run_program(0);
+  bench.run_apb();
+  bench.run_until([&] { return bench.now() >= release - 2000; }, release, "the START stall");
+  uint32_t started = reg(bench, seqreg::EXPERIMENTS);
+  uint32_t status = reg(bench, seqreg::STATUS);
+  uint32_t pc = reg(bench, seqreg::PC);
+  if (!bench.stopped()) {
+    if (started != static_cast<uint32_t>(held))
+      bench.fail("EXPERIMENTS " + std::to_string(started) + " during the stall, expected " + std::to_string(held));
+    if ((status & (seqreg::STATUS_RUNNING | seqreg::STATUS_OPEN)) != seqreg::STATUS_RUNNING)
+      bench.fail("STATUS " + std::to_string(status) + " during the stall, expected running with no experiment open");
+    if (pc != end_address[held - 1])
+      bench.fail("PC " + std::to_string(pc) + " during the stall, expected the END of experiment 7 at " +
+                 std::to_string(end_address[held - 1]));
+    for (const ResultRecord& result : bench.results())
+      if (result.accepted != 0) bench.fail("a result was accepted while m_result_tready was low");
+    for (int type = 0; type < 2; ++type) {
+      const char* port = type == 0 ? "s_frame_z_tready" : "s_frame_x_tready";
+      if (low_cycles[type] == 0) bench.fail(std::string(port) + " never low with four summaries held");
+      if (wrong_ready[type] > 0)
+        bench.fail(std::string(port) + " disagrees with the summary queue in " + std::to_string(wrong_ready[type]) +
+                   " cycles");
+    }
+  }
+
+  bench.finish_program(experiments, 100000);
+  for (size_t k = 0; k < bench.results().size(); ++k) {
+    uint64_t word = bench.results()[k].word;
+    if (seqreg::result_experiment(word) != k || seqreg::result_aborted(word) || seqreg::result_rounds(word) != 3) {
+      bench.fail("result " + std::to_string(k) + " carries experiment " +
+                 std::to_string(seqreg::result_experiment(word)) + " with " +
+                 std::to_string(seqreg::result_rounds(word)) + " rounds");
+      break;
+    }
+  }
+  if (!bench.stopped() && bench.results().size() > 4 && bench.results()[4].first_valid > first_accept + 8)
+    bench.fail("the fifth result did not follow the drain");
+  if (options.verbose)
+    bench.note("s_frame_z_tready low " + std::to_string(low_cycles[0]) + " cycles, s_frame_x_tready low " +
+               std::to_string(low_cycles[1]) + " cycles during the stall");
+  return conclude(bench);
+}
+
+// ============================================================================
+// Abort alignments
+// ============================================================================
+// Pushes the abort so that it takes effect in cycle b: setup in b - 2,
+// access in b - 1. The monitor confirms the access cycle.
+struct AbortAt {
+  int64_t access = -1;
+  void watch(SeqBench& bench) {
+    bench.monitors.push_back([this](const SeqInputs& in, const SeqOutputs& out, uint64_t t) {
+      if (access < 0 && in.psel && in.penable && in.pwrite && in.paddr == seqreg::CTRL &&
+          (in.pwdata & seqreg::CTRL_ABORT) && out.pready)
+        access = static_cast<int64_t>(t);
+    });
+  }
+  void schedule(SeqBench& bench, uint64_t b) {
+    bench.at(b - 2, [&bench] { bench.abort(); });
+  }
+};
+
+// SQ-02: the final MEAS has executed and its trigger is queued when the
+// abort takes effect in B. With the trigger's cycle S the cases are
+// B = S - 1 (never presented, discarded), B = S (accepted in B, completes),
+// B = S with m_cmd_tready low (presented in B, goes out later, discarded) and
+// B = S + 1 with m_cmd_tready low (presented before B, discarded). A
+// discarded final slot closes the experiment with the last words repeated.
+bool test_sq02(const Options& options, uint64_t seed) {
+  struct Case {
+    const char* name;
+    int b;           // B - S
+    int hold;        // m_cmd_tready low from S for this many cycles
+    bool discarded;
+  };
+  const Case cases[] = {
+      {"B = S - 1", -1, 0, true},
+      {"B = S", 0, 0, false},
+      {"B = S, held", 0, 4, true},
+      {"B = S + 1, held", 1, 4, true},
+  };
+  bool ok = true;
+  int index = 0;
+  for (const Case& c : cases) {
+    SeqBench bench(options, "sq02", seed + index++);
+    prepare(bench);
+    int planned = plan(bench, index & 1, 0, 2, 0.01, 0.01);
+    Program program;
+    program.experiment(index & 1, 0, 2, 100, kPeriod);
+    program.add(halt());
+    bench.load_program(program);
+
+    AbortAt abort;
+    abort.watch(bench);
+    uint64_t final_stamp = 0;
+    int triggers = 0;
+    bench.fabric.on_trigger = [&](int, int, uint64_t t) {
+      if (++triggers != 2) return;
+      final_stamp = t + kPeriod;
+      abort.schedule(bench, final_stamp + c.b);
+      if (c.hold > 0) bench.cmd_ready.hold_low(final_stamp, final_stamp + c.hold);
+    };
+    uint64_t unexpected_before = 0;
+    bench.run_program(0);
+    bench.run_apb();
+    bench.run_until([&] { return abort.access >= 0; }, 20000, "the abort");
+    if (c.discarded) {
+      bench.fabric.experiments()[planned].disturbed = true;
+      if (c.hold == 0) bench.fabric.abandon_experiment();
+    }
+    bench.finish_program(1, 20000);
+
+    std::string label = std::string(c.name) + ": ";
+    if (!bench.stopped()) {
+      if (abort.access != static_cast<int64_t>(final_stamp + c.b) - 1)
+        bench.fail(label + "abort access in cycle " + std::to_string(abort.access) + ", expected " +
+                   std::to_string(final_stamp + c.b - 1));
+      int finals = 0;
+      for (const CommandRecord& command : bench.commands()) {
+        if ((command.word >> 62) != 2) continue;
+        ++finals;
+        if (command.presented != final_stamp || command.accepted != final_stamp + c.hold)
+          bench.fail(label + "final trigger presented " + std::to_string(command.presented) + " accepted " +
+                     std::to_string(command.accepted) + ", expected " + std::to_string(final_stamp) + " and " +
+                     std::to_string(final_stamp + c.hold));
+      }
+      if (finals != (c.b < 0 ? 0 : 1)) bench.fail(label + std::to_string(finals) + " final triggers went out");
+      if (bench.results().size() == 1) {
+        uint64_t word = bench.results()[0].word;
+        if (seqreg::result_aborted(word) != c.discarded || seqreg::result_rounds(word) != 3 ||
+            (c.discarded && seqreg::result_raw(word)))
+          bench.fail(label + "result aborted " + std::to_string(seqreg::result_aborted(word)) + " raw " +
+                     std::to_string(seqreg::result_raw(word)) + " rounds " +
+                     std::to_string(seqreg::result_rounds(word)));
+      }
+      for (const DecoderStandIn* decoder : {&bench.decoder_z, &bench.decoder_x}) {
+        const auto& got = decoder->experiments()[0];
+        bool closing_ok = got.size() == 3 && got[2].tuser && got[2].tlast;
+        if (closing_ok && c.discarded) closing_ok = got[2].word == got[1].word;
+        if (!closing_ok) bench.fail(label + "closing round does not repeat the last syndrome round");
+      }
+      uint32_t unexpected = reg(bench, seqreg::CNT_UNEXPECTED);
+      uint32_t want = c.discarded && c.hold > 0 ? kData : 0;
+      if (unexpected - unexpected_before != want)
+        bench.fail(label + "CNT_UNEXPECTED " + std::to_string(unexpected) + ", expected " + std::to_string(want));
+    }
+    ok &= conclude(bench);
+  }
+  return ok;
+}
+
+// SQ-05: plays at cycles S and S + 1 while the abort takes effect in B. A
+// play presented in B stays on m_cmd until accepted, and every command not
+// presented by B is discarded.
+bool test_sq05(const Options& options, uint64_t seed) {
+  struct Case {
+    const char* name;
+    int b;      // B - S
+    int hold;   // m_cmd_tready low from S for this many cycles
+    int sent;   // plays that go out
+  };
+  const Case cases[] = {
+      {"B = S - 1", -1, 0, 0},
+      {"B = S", 0, 0, 1},
+      {"B = S, held", 0, 3, 1},
+      {"B = S + 2, held", 2, 6, 1},
+      {"B = S + 1", 1, 0, 2},
+  };
+  bool ok = true;
+  int index = 0;
+  for (const Case& c : cases) {
+    SeqBench bench(options, "sq05", seed + index++);
+    prepare(bench);
+    int planned = plan(bench, 0, 0, 4, 0.01, 0.01);
+    Program program;
+    program.add(start(100, 0, 0));
+    program.add(meas(4, false));
+    program.add(play(204, 0x3c0, 1, 2));
+    program.add(play(205, 0x3c1, 3, 4));
+    program.add(play(206 + 500, 0x3c2, 5, 6));
+    program.add(wait(kPeriod));
+    program.add(loop(3));
+    program.add(meas(4, false));
+    program.add(wait(kPeriod));
+    program.add(endloop());
+    program.add(meas(4, true));
+    program.add(end());
+    program.add(halt());
+    bench.load_program(program);
+
+    AbortAt abort;
+    abort.watch(bench);
+    uint64_t first_play = 0;
+    bool scheduled = false;
+    bench.fabric.on_trigger = [&](int, int, uint64_t t) {
+      if (scheduled) return;
+      scheduled = true;
+      first_play = t + 200;
+      abort.schedule(bench, first_play + c.b);
+      if (c.hold > 0) bench.cmd_ready.hold_low(first_play, first_play + c.hold);
+    };
+    int after_b = 0;
+    bench.monitors.push_back([&](const SeqInputs&, const SeqOutputs& out, uint64_t t) {
+      if (abort.access >= 0 && static_cast<int64_t>(t) > abort.access + 1 && out.m_cmd_tvalid) ++after_b;
+    });
+    bench.run_program(0);
+    bench.run_apb();
+    bench.run_until([&] { return abort.access >= 0; }, 20000, "the abort");
+    bench.fabric.experiments()[planned].disturbed = true;
+    bench.fabric.abandon_experiment();
+    bench.finish_program(1, 20000);
+
+    std::string label = std::string(c.name) + ": ";
+    if (!bench.stopped()) {
+      if (abort.access != static_cast<int64_t>(first_play + c.b) - 1)
+        bench.fail(label + "abort access in cycle " + std::to_string(abort.access) + ", expected " +
+                   std::to_string(first_play + c.b - 1));
+      std::vector<CommandRecord> plays;
+      for (const CommandRecord& command : bench.commands())
+        if ((command.word >> 62) == 0) plays.push_back(command);
+      if (static_cast<int>(plays.size()) != c.sent)
+        bench.fail(label + std::to_string(plays.size()) + " plays went out, expected " + std::to_string(c.sent));
+      for (size_t k = 0; k < plays.size() && k < 2; ++k) {
+        uint64_t stamp = first_play + k;
+        uint64_t accepted = std::max<uint64_t>(stamp, first_play + c.hold + k);
+        if (((plays[k].word >> 52) & 0x3ff) != 0x3c0 + k || plays[k].presented != stamp ||
+            plays[k].accepted != accepted)
+          bench.fail(label + "play " + std::to_string(k) + " presented " + std::to_string(plays[k].presented) +
+                     " accepted " + std::to_string(plays[k].accepted) + ", expected " + std::to_string(stamp) +
+                     " and " + std::to_string(accepted));
+      }
+      // Only the play presented in B may stay valid after B
+      int allowed = std::max(0, c.hold - c.b);
+      if (after_b > allowed)
+        bench.fail(label + "m_cmd_tvalid high in " + std::to_string(after_b) + " cycles after B, expected " +
+                   std::to_string(allowed));
+    }
+    ok &= conclude(bench);
+  }
+  return ok;
+}
+
+// ============================================================================
+// Time wrap
+// ============================================================================
+// The build's time starts TIME_RESET after reset and wraps at 2^48, 6,000
+// cycles later in the shipped wrap build. Cycles below are counted from reset.
+constexpr uint64_t kWrap = ((1ull << 48) - kTimeReset) & ((1ull << 48) - 1);
+
+uint64_t block_time(uint64_t cycle) { return (kTimeReset + cycle) & ((1ull << 48) - 1); }
+
+// Every accepted command against its stamp: on time when accepted in the
+// cycle its stamp names, late otherwise. Returns the late count.
+int check_stamps(SeqBench& bench, const std::string& label, bool ready_high) {
+  int late = 0;
+  for (const CommandRecord& command : bench.commands()) {
+    uint64_t stamp = command.word & 0xfffffff;
+    bool on_time = (block_time(command.accepted) & 0xfffffff) == stamp;
+    late += !on_time;
+    if (ready_high && on_time && command.presented != command.accepted)
+      bench.fail(label + "command presented at " + std::to_string(command.presented) + " before its stamp");
+  }
+  return late;
+}
+
+bool wrap_run_ready(SeqBench& bench, uint64_t cycle, const Program& program) {
+  bench.load_program(program);
+  bench.write(seqreg::START_PC, program.base());
+  bench.run_apb();
+  if (!bench.run_until([&] { return bench.now() >= cycle - 1; }, 20000, "the run cycle")) return false;
+  bench.write(seqreg::CTRL, seqreg::CTRL_RUN);
+  bench.run_apb();
+  if (bench.last_access_cycle() != cycle) {
+    bench.fail("run access in cycle " + std::to_string(bench.last_access_cycle()) + ", expected " +
+               std::to_string(cycle));
+    return false;
+  }
+  return true;
+}
+
+bool test_time_wrap(const Options& options, uint64_t seed) {
+  bool ok = true;
+
+  // Consecutive plays from 40 cycles before the wrap to 40 after, one of
+  // them twice at the last cycle before the wrap, then an experiment whose
+  // START meets a program time behind the wrap, with CPLAYs on each round
+  {
+    SeqBench bench(options, "time_wrap", seed);
+    prepare(bench);
+    bench.fabric.set_latency(200, 300);
+    int planned = plan(bench, 0, 0, 4, 0.01, 0.01);
+    const uint64_t run = 1500, first = run + 3;
+    Program program;
+    program.add(retime(0));
+    program.add(wait(static_cast<uint32_t>(kWrap - 40 - first)));
+    for (int k = 0; k < 80; ++k) {
+      if (k == 40) continue;
+      program.add(play(k, 0x100 + k, k, 0));
+      if (k == 39) program.add(play(k, 0x1ff, 0, 1));
+    }
+    program.add(start(200, 0, 0));
+    program.add(loop(4));
+    program.add(play(0, 0x200, 0, 0));
+    program.add(meas(4, false));
+    program.add(cplay(390, 0x210, 0, 0, kQidX + 1 % kStabs, 1, 1));
+    program.add(cplay(391, 0x211, 0, 0, kQidZ + 2 % kStabs, 1, 0));
+    program.add(wait(kPeriod));
+    program.add(endloop());
+    program.add(meas(4, true));
+    program.add(end());
+    program.add(halt());
+    std::vector<std::pair<uint64_t, uint32_t>> time_lo;
+    std::vector<uint32_t> time_hi;
+    for (int64_t at : {-30, 25}) {
+      bench.at(kWrap + at, [&bench, &time_lo, &time_hi] {
+        bench.read(seqreg::TIME_LO, [&time_lo](uint32_t data, bool, uint64_t t) { time_lo.push_back({t, data}); });
+        bench.read(seqreg::TIME_HI, [&time_hi](uint32_t data, bool, uint64_t) { time_hi.push_back(data); });
+      });
+    }
+    if (wrap_run_ready(bench, run, program)) bench.finish_program(1, 40000);
+    (void)planned;
+    if (!bench.stopped()) {
+      int late = check_stamps(bench, "dense plays: ", true);
+      int before = 0, after = 0;
+      for (const CommandRecord& command : bench.commands()) {
+        before += command.accepted < kWrap && command.accepted + 40 >= kWrap;
+        after += command.accepted >= kWrap && command.accepted < kWrap + 40;
+      }
+      if (late != 1) bench.fail("dense plays: " + std::to_string(late) + " late commands, expected 1");
+      if (before != 40 || after != 40)
+        bench.fail("dense plays: " + std::to_string(before) + " commands in the 40 cycles before the wrap and " +
+                   std::to_string(after) + " after, expected 40 each");
+      for (const CommandRecord& command : bench.commands())
+        if ((command.word >> 62) != 0 && command.accepted < kWrap)
+          bench.fail("a trigger went out before the wrap, so START kept the program time behind it");
+      if (time_lo.size() != 2 || time_hi.size() != 2) {
+        bench.fail("TIME_LO and TIME_HI not read");
+      } else {
+        for (int k = 0; k < 2; ++k) {
+          uint64_t want = block_time(time_lo[k].first);
+          if (time_lo[k].second != static_cast<uint32_t>(want) || time_hi[k] != ((want >> 32) & 0xffff))
+            bench.fail("TIME_LO, TIME_HI read " + std::to_string(time_lo[k].second) + ", " +
+                       std::to_string(time_hi[k]) + " at cycle " + std::to_string(time_lo[k].first));
+        }
+      }
+    }
+    ok &= conclude(bench);
+  }
+
+  // Six MEAS at one stamp 300 cycles before the wrap: the fifth waits for a
+  // slot past the wrap and counts slip cycles on both sides of it
+  {
+    SeqBench bench(options, "time_wrap", seed + 1);
+    prepare(bench);
+    bench.fabric.set_latency(800, 800);
+    plan(bench, 1, 0, 6, 0.01, 0.01);
+    const uint64_t run = 1500, first = run + 3;
+    Program program(0x100);
+    program.add(retime(0));
+    program.add(wait(static_cast<uint32_t>(kWrap - 300 - first)));
+    program.add(start(0, 1, 0));
+    program.add(loop(6));
+    program.add(meas(0, false));
+    program.add(endloop());
+    program.add(wait(3000));
+    program.add(meas(0, true));
+    program.add(end());
+    program.add(halt());
+    if (wrap_run_ready(bench, run, program)) bench.finish_program(1, 40000);
+    if (!bench.stopped()) {
+      uint32_t slips = reg(bench, seqreg::CNT_SLIP);
+      if (slips < 800) bench.fail("CNT_SLIP " + std::to_string(slips) + ", expected the stall past the wrap");
+      if (bench.results().size() == 1 && !seqreg::result_timing(bench.results()[0].word))
+        bench.fail("slipped experiment without the timing flag");
+    }
+    ok &= conclude(bench);
+  }
+
+  // Plays at the two cycles before the wrap, its first cycle and the next,
+  // held by m_cmd_tready across it, and one on time after the hold
+  {
+    SeqBench bench(options, "time_wrap", seed + 2);
+    prepare(bench);
+    const uint64_t run = 1500, first = run + 3;
+    Program program(0x200);
+    program.add(retime(0));
+    program.add(wait(static_cast<uint32_t>(kWrap - 2 - first)));
+    for (int k = 0; k < 4; ++k) program.add(play(k, 0x300 + k, 0, 0));
+    program.add(play(10, 0x30a, 0, 0));
+    program.add(halt());
+    bench.cmd_ready.hold_low(kWrap - 2, kWrap + 3);
+    if (wrap_run_ready(bench, run, program)) {
+      bench.run_until([&] { return bench.now() >= kWrap + 100; }, 20000, "the held plays");
+      bench.wait_stopped(20000);
+    }
+    if (!bench.stopped()) {
+      int late = check_stamps(bench, "held plays: ", false);
+      if (late != 4 || bench.commands().size() != 5)
+        bench.fail("held plays: " + std::to_string(bench.commands().size()) + " commands, " + std::to_string(late) +
+                   " late, expected 5 and 4");
+      else if (bench.commands()[4].accepted != kWrap + 8)
+        bench.fail("held plays: the play after the hold went out at " + std::to_string(bench.commands()[4].accepted));
+      uint32_t counted = reg(bench, seqreg::CNT_LATE);
+      if (counted != 4) bench.fail("CNT_LATE " + std::to_string(counted) + ", expected 4");
+    }
+    ok &= conclude(bench);
+  }
+  return ok;
+}
+
+// ============================================================================
 // Registry and command line
 // ============================================================================
 void register_tests() {
@@ -1739,6 +2200,10 @@ void register_tests() {
   add("lat_branch", test_lat_branch);
   add("lat_round", test_lat_round);
   add("lat_result", test_lat_result);
+  add("start_stall", test_start_stall);
+  add("sq02", test_sq02);
+  add("sq05", test_sq05);
+  add("time_wrap", test_time_wrap, kTimeReset ? "" : "its time starts at 0, far from the wrap at 2^48");
 }
 
 bool starts_with(const std::string& text, const std::string& prefix) {
