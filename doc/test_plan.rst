@@ -292,12 +292,34 @@ held the value for six cycles, because the block may show an event up to six
 cycles after it. The closing reads of every test, taken with the block idle,
 compare every register, counter, ERRORS bit and snapshot word exactly.
 
+The testbench and the model are built for three configurations, given in
+the following table. The tests are written for any distance, so every build
+runs the same list, except ``time_wrap``, which needs a time that starts
+near the wrap.
+
+============ ===================================== ==============================
+Build        Parameters                            Tests
+============ ===================================== ==============================
+``d17``      ``D = 17``                            every test but ``time_wrap``
+``d3``       ``D = 3`` (``SMALL_D``)               every test but ``time_wrap``
+``wrap``     ``D = 17``, ``TIME_RESET`` 6,000      every test
+             cycles before 2^48
+============ ===================================== ==============================
+
+In the wrap build the time wraps 6,000 cycles after every reset, so every
+test program crosses the wrap. The ``RTL_BUILDS`` variable of the makefile
+names the builds that run on the RTL, and the others run against the model
+alone. It holds ``d17`` until the RTL builds at ``D = 3`` and has the
+``TIME_RESET`` parameter.
+
 The agents are a readout fabric, two decoder stand-ins, an APB master and a
 ready generator per output stream. The fabric answers each trigger after 200
 to 800 cycles with the results of a noisy surface-code experiment, in
 shuffled feedline order, and can leave out, repeat or add stale beats. Each
 decoder stand-in decodes the rounds it receives with the decoder model and
-returns segments of ten data words and a status word. Beyond the model, the
+returns segments of ceil(D^2/32) data words and a status word. A monitor
+checks the stream rules on ``m_cmd``, ``m_syn_x``, ``m_syn_z`` and
+``m_result``: a valid that waits for its ready stays high with its data. Beyond the model, the
 testbench checks every round of an undisturbed experiment against the
 injected noise, with round 0 of the type opposite the basis XORed out, and
 checks the raw and corrected logical of each valid result against a decode
@@ -311,18 +333,22 @@ failure.
 ==================================== =========================================
 Target                               Runs
 ==================================== =========================================
-``make -C dv/seq test``              every test once at its own seed, or
-                                     ``TEST=name SEED=n``
+``make -C dv/seq test``              every test once at its own seed in
+                                     every build, or ``TEST=name SEED=n``
+                                     in the builds that run it
 ``make -C dv/seq test-seeds``        every test at each seed of ``SEEDS``
-                                     (default 1 to 5)
+                                     (default 1 to 5) in every build
 ``make -C dv/seq test-known``        the known failures of section 4.4 alone
-``make -C dv/seq test-model``        the agents against the model alone
+``make -C dv/seq test-model``        the agents against the model alone,
+                                     in every build
 ``make -C dv/seq test-sim``          the testbench built by the simulator
 ``make -C dv/seq/model model-test``  directed programs against the model
                                      alone
 ==================================== =========================================
 
-The RTL build is placed at ``build/seq/rtl/Vcq_sequencer``. Verilator runs
+The RTL builds are placed at ``build/seq/rtl/Vcq_sequencer`` (``d17``),
+``build/seq/rtl_d3`` and ``build/seq/rtl_wrap``, and the model-only builds
+at ``build/seq/model_NAME``. Verilator runs
 from the repository root, so a copy of ``rtl/`` builds with
 ``ROOT=<copy> BUILD=<copy>/dv``, and its binary is placed at
 ``<copy>/dv/rtl/Vcq_sequencer``. The option ``+keep_going=N`` reports up to
@@ -509,6 +535,38 @@ round, and checks every port against the model.
    * - ``lat_cond``, ``lat_branch``, ``lat_round``, ``lat_result``
      - the latency targets of section 4.3
      - the figures against their targets
+   * - ``start_stall``
+     - ten experiments of two rounds with ``m_result_tready`` low for
+       30,000 cycles, then high
+     - the ninth START waits (EXPERIMENTS 8, PC at the eighth END, no
+       experiment open), ``s_frame_*_tready`` low exactly while four
+       summaries of that type are held, no result taken while held, then
+       all ten results in experiment order
+   * - ``sq02``
+     - an abort that takes effect in cycle B against the final trigger's
+       cycle S, which the program has queued: B = S - 1, B = S, B = S with
+       ``m_cmd_tready`` low for four cycles, B = S + 1 likewise
+     - the final trigger discarded, accepted or sent late, the closing
+       round repeating the last syndrome round when the final slot is
+       discarded, the aborted flag and raw logical, the final readout's
+       results counted unexpected
+   * - ``sq05``
+     - plays at cycles S and S + 1 with the abort taking effect at
+       B = S - 1, S, S + 1, and at S and S + 2 with ``m_cmd_tready`` held
+       low across B
+     - the play presented in B stays until accepted with its data, every
+       command not presented by B is discarded, ``m_cmd_tvalid`` low after
+       the held play
+   * - ``time_wrap``
+     - in the wrap build: 80 plays at consecutive cycles from 40 before
+       the wrap, one stamp twice, then a START whose ``now + lead`` is past
+       the wrap and a four-round experiment with CPLAYs, TIME_LO and
+       TIME_HI read on both sides; six MEAS at one stamp 300 cycles before
+       the wrap with a latency of 800; four plays held by ``m_cmd_tready``
+       across the wrap
+     - every command released in the cycle of its stamp or counted late
+       (one, then four), the START taking the later time, slip cycles on
+       both sides of the wrap and the timing flag, TIME_LO and TIME_HI
 
 4.3 Latency targets
 -------------------
@@ -583,6 +641,8 @@ The following are not covered by this testbench:
   collected;
 - ``NUM_FEEDLINES`` other than 80, and a program that runs past address
   1,023;
-- counter wrap at 32 bits, PT wrap at 48 bits and TIME_HI above zero;
-- the START stall at four experiments started and not joined, which has
-  no directed test.
+- counter wrap at 32 bits;
+- ``D = 5``, which only the model's self-test and the decoder model see;
+- the ``d3`` and ``wrap`` builds on the RTL, which run against the model
+  alone until the RTL builds at ``D = 3`` and has the ``TIME_RESET``
+  parameter.
