@@ -248,7 +248,7 @@ test of the system testbench, both run by ``make test``.
      - high
      - A final slot whose trigger an abort discarded would complete with fill values, so its data read zero and the closing round added detection events instead of repeating the last round.
      - A discarded slot forms nothing, and a discarded final slot becomes the experiment's closing entry (Sequencer Specification 5.5, 8.1).
-     - sequencer model self-test; the top-level ``abort`` test draws its abort cycle at random and does not force it onto a queued final trigger
+     - sequencer ``sq02``, which takes effect one cycle before, in and after the final trigger's cycle, and the model self-test
    * - SQ-03
      - medium
      - A BRANCH right after a MEAS read the latest-result table before that MEAS had cleared its tag residue, and took a stale result as known.
@@ -263,4 +263,4 @@ test of the system testbench, both run by ``make test``.
      - medium
      - Discarding every queued command at an abort withdrew a command that was already presented on ``m_cmd``, against the stream rules.
      - A command presented when the abort takes effect stays until accepted, and only its slot is discarded (Sequencer Specification 8.1).
-     - sequencer model self-test; the top-level ``abort`` test does not force a presented command at the abort
+     - sequencer ``sq05``, with the abort one cycle before, in and after a play's cycle and across a held play, and the model self-test

@@ -618,6 +618,13 @@ Test             Failure
                  that cycle clears LATE and ``irq`` for one cycle,
                  although section 5.4 leaves the bit set. An ERRORS clear
                  one cycle after the event leaves LATE set.
+``sq02``         A final trigger presented in the abort's cycle B and
+                 accepted late leaves the timing flag of the aborted result
+                 clear (cases B = S and B = S + 1 with ``m_cmd_tready``
+                 held), although section 6 of the Interface Specification
+                 sets it for a trigger of the experiment accepted late. The
+                 specification gives no rule for such a trigger accepted
+                 after its discarded slot has been formed.
 ================ ==========================================================
 
 The simulator build (``make -C dv/seq test-sim``) gives the same results
@@ -642,7 +649,8 @@ The following are not covered by this testbench:
 - ``NUM_FEEDLINES`` other than 80, and a program that runs past address
   1,023;
 - counter wrap at 32 bits;
-- ``D = 5``, which only the model's self-test and the decoder model see;
+- ``D = 5``, which runs only by hand against the model alone
+  (``make -C dv/seq test-model SMALL_D=5``, 184 passed);
 - the ``d3`` and ``wrap`` builds on the RTL, which run against the model
   alone until the RTL builds at ``D = 3`` and has the ``TIME_RESET``
   parameter.
