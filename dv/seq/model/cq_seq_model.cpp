@@ -323,6 +323,7 @@ struct Model::State {
   Params params;
   int stabs = 0, data = 0, qubits = 0, frame_words = 0;
   uint32_t index_mask = 0x1ff;
+  int qid_mask = 0x3ff;  // the core reads only the QID bits that the patch needs
   std::vector<std::vector<int>> support[2];
   std::vector<uint8_t> observable[2];
   bool trace = false;
@@ -436,6 +437,7 @@ Model::State::State(const Params& p) : params(p) {
   qubits = data + 2 * stabs;
   frame_words = (data + 31) / 32;
   index_mask = (1u << bits_for(data)) - 1;
+  qid_mask = (1 << bits_for(qubits)) - 1;
   for (int type : {TYPE_Z, TYPE_X}) {
     cq::Geometry geo(p.d, type);
     support[type].resize(stabs);
@@ -708,7 +710,7 @@ void Model::State::core(int64_t c) {
       if (op == OP_CPLAY) {
         QueueEntry& entry = queue.back();
         entry.conditional = true;
-        entry.qid = static_cast<int>(field(w, 8, 10));
+        entry.qid = static_cast<int>(field(w, 8, 10)) & qid_mask;
         int backref = static_cast<int>(field(w, 4, 4));
         entry.residue = ((tag_counter - 1 - backref) & 0xff) % 16;
         entry.polarity = field(w, 3, 1);
@@ -805,7 +807,7 @@ void Model::State::core(int64_t c) {
       bool taken = true;
       if (condition == 1) {
         if (c < last_meas + 3) return;
-        int qid = static_cast<int>(field(w, 8, 10));
+        int qid = static_cast<int>(field(w, 8, 10)) & qid_mask;
         int backref = static_cast<int>(field(w, 4, 4));
         int residue = ((tag_counter - 1 - backref) & 0xff) % 16;
         // A QID past the table is never known, so the branch waits like one
