@@ -560,8 +560,9 @@ round, and checks every port against the model.
    * - ``time_wrap``
      - in the wrap build: 80 plays at consecutive cycles from 40 before
        the wrap, one stamp twice, then a START whose ``now + lead`` is past
-       the wrap and a four-round experiment with CPLAYs, TIME_LO and
-       TIME_HI read on both sides; six MEAS at one stamp 300 cycles before
+       the wrap and a four-round experiment with a CPLAY decided and one
+       unknown in each round, TIME_LO and TIME_HI read on both sides; six
+       MEAS at one stamp 300 cycles before
        the wrap with a latency of 800; four plays held by ``m_cmd_tready``
        across the wrap
      - every command released in the cycle of its stamp or counted late
@@ -606,12 +607,6 @@ it. The known failures are listed in the following table.
 ================ ==========================================================
 Test             Failure
 ================ ==========================================================
-``status_edges`` STATUS open and busy read 1, and MAP_RDATA reads and
-                 MAP_WDATA2 writes are refused, in the cycle after the one
-                 in which the closing round is formed. The Interface
-                 Specification, section 5.2, ends the experiment in that
-                 cycle, and section 8.1 of the specification holds busy
-                 until it.
 ``clear_race``   A CNT_CLEAR write in the cycle of a late command counts
                  it, although section 5.1 of the Interface Specification
                  says such an event is not counted. An ERRORS clear in
@@ -631,11 +626,12 @@ The simulator build (``make -C dv/seq test-sim``) gives the same results
 at the tests' own seeds, with the same two known failures at the same
 cycles.
 
-The first fault also fails other tests at some seeds, when a STATUS poll
-lands in the cycle after a closing round is formed. At seeds 1 to 10 it
-failed ``loop_nested`` and ``end`` (seed 2), ``sr03`` (seed 3),
-``pslverr`` (seed 8), and ``err_unexpected`` and ``err_duplicate``
-(seed 9).
+``status_edges`` has left the known failures. It and the tests that its fault failed at
+some seeds (``loop_nested``, ``end``, ``sr03``, ``pslverr``,
+``err_unexpected`` and ``err_duplicate``) pass at seeds 1 to 10 in the
+``d17`` build, and so do ``start_stall`` and ``sq05``, while ``sq02``
+fails at every one of them (``make -C dv/seq test-seeds
+SEEDS="1 2 3 4 5 6 7 8 9 10"`` with those tests).
 
 4.5 Not covered
 ---------------

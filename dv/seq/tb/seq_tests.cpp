@@ -2026,7 +2026,7 @@ bool test_time_wrap(const Options& options, uint64_t seed) {
     program.add(loop(4));
     program.add(play(0, 0x200, 0, 0));
     program.add(meas(4, false));
-    program.add(cplay(390, 0x210, 0, 0, kQidX + 1 % kStabs, 1, 1));
+    program.add(cplay(390, 0x210, 0, 0, kQidX + 1 % kStabs, 0, 1));
     program.add(cplay(391, 0x211, 0, 0, kQidZ + 2 % kStabs, 1, 0));
     program.add(wait(kPeriod));
     program.add(endloop());
@@ -2057,6 +2057,19 @@ bool test_time_wrap(const Options& options, uint64_t seed) {
       for (const CommandRecord& command : bench.commands())
         if ((command.word >> 62) != 0 && command.accepted < kWrap)
           bench.fail("a trigger went out before the wrap, so START kept the program time behind it");
+
+      // The CPLAY on this round's readout is decided in every round. The one
+      // on the round before finds this round's result in the table, or no
+      // readout at all in round 0, so it stays unknown.
+      uint32_t issued = 0;
+      for (const CommandRecord& command : bench.commands()) {
+        int target = static_cast<int>((command.word >> 52) & 0x3ff);
+        issued += (command.word >> 62) == 0 && (target == 0x210 || target == 0x211);
+      }
+      uint32_t dropped_false = reg(bench, seqreg::CNT_COND_FALSE), unknown = reg(bench, seqreg::CNT_FEEDBACK);
+      if (issued + dropped_false != 4 || unknown != 4)
+        bench.fail("CPLAYs: " + std::to_string(issued) + " issued, " + std::to_string(dropped_false) + " false, " +
+                   std::to_string(unknown) + " unknown, expected 4 of each");
       if (time_lo.size() != 2 || time_hi.size() != 2) {
         bench.fail("TIME_LO and TIME_HI not read");
       } else {
