@@ -622,9 +622,9 @@ Test             Failure
                  after its discarded slot has been formed.
 ================ ==========================================================
 
-The simulator build (``make -C dv/seq test-sim``) gives the same results
-at the tests' own seeds, with the same two known failures at the same
-cycles.
+The simulator build (``make -C dv/seq test-sim``, ``d17`` only) gives
+the same results at the tests' own seeds, with the same two known
+failures at the same cycles.
 
 ``status_edges`` has left the known failures. It and the tests that its fault failed at
 some seeds (``loop_nested``, ``end``, ``sr03``, ``pslverr``,
