@@ -622,16 +622,14 @@ void Model::State::execute_queue(const Inputs& in, int64_t c) {
     std::fprintf(stderr, "%lld cmd accept kind %d tag %d stamp %lld%s\n", (long long)c,
                  (int)field(head.body, 62, 2), head.tag, (long long)head.stamp, late ? " late" : "");
   if (head.trigger) {
-    // Trigger report. The trigger of a discarded slot still goes out late
-    // after an abort, and its lateness marks the experiment while the slot
-    // waits for the former, but it arms no deadline.
+    // Trigger report. The trigger of a discarded slot still goes out after
+    // the abort and counts late, but it marks no experiment and arms no
+    // deadline.
     Slot& slot = slots[head.tag % ROUND_SLOTS];
-    if (slot.busy && slot.tag == head.tag) {
+    if (slot.busy && slot.tag == head.tag && !slot.discarded) {
       if (late) slot.late = true;
-      if (!slot.discarded) {
-        slot.trigger_accepted = true;
-        slot.deadline = c + static_cast<int64_t>(std::max<uint32_t>(timeout, 2));
-      }
+      slot.trigger_accepted = true;
+      slot.deadline = c + static_cast<int64_t>(std::max<uint32_t>(timeout, 2));
     }
   }
   last_done = c;
@@ -1089,6 +1087,9 @@ void Model::State::frames(int type, bool valid, uint32_t word, bool last, int64_
   Tracker& t = tracker[type];
 
   if (!last) {
+    // Bits past the last data qubit are ignored
+    int past = 32 * (t.words + 1) - data;
+    if (past > 0 && past < 32) word &= (1u << (32 - past)) - 1;
     if (t.words < frame_words)
       t.frame[t.words] ^= word;
     else
