@@ -309,8 +309,8 @@ Build        Parameters                            Tests
 In the wrap build the time wraps 6,000 cycles after every reset, so every
 test program crosses the wrap. The ``RTL_BUILDS`` variable of the makefile
 names the builds that run on the RTL, and the others run against the model
-alone. It holds ``d17`` until the RTL builds at ``D = 3`` and has the
-``TIME_RESET`` parameter.
+alone. It holds ``d17`` and ``d3`` until the RTL has the ``TIME_RESET``
+parameter.
 
 The agents are a readout fabric, two decoder stand-ins, an APB master and a
 ready generator per output stream. The fabric answers each trigger after 200
@@ -613,25 +613,20 @@ Test             Failure
                  that cycle clears LATE and ``irq`` for one cycle,
                  although section 5.4 leaves the bit set. An ERRORS clear
                  one cycle after the event leaves LATE set.
-``sq02``         A final trigger presented in the abort's cycle B and
-                 accepted late leaves the timing flag of the aborted result
-                 clear (cases B = S and B = S + 1 with ``m_cmd_tready``
-                 held), although section 6 of the Interface Specification
-                 sets it for a trigger of the experiment accepted late. The
-                 specification gives no rule for such a trigger accepted
-                 after its discarded slot has been formed.
 ================ ==========================================================
 
 The simulator build (``make -C dv/seq test-sim``, ``d17`` only) gives
-the same results at the tests' own seeds, with the same two known
-failures at the same cycles.
+the same results at the tests' own seeds, with the same known failure
+at the same cycle.
 
-``status_edges`` has left the known failures. It and the tests that its fault failed at
-some seeds (``loop_nested``, ``end``, ``sr03``, ``pslverr``,
-``err_unexpected`` and ``err_duplicate``) pass at seeds 1 to 10 in the
-``d17`` build, and so do ``start_stall`` and ``sq05``, while ``sq02``
-fails at every one of them (``make -C dv/seq test-seeds
-SEEDS="1 2 3 4 5 6 7 8 9 10"`` with those tests).
+``status_edges`` has left the known failures. It and the tests that its
+fault failed at some seeds (``loop_nested``, ``end``, ``sr03``,
+``pslverr``, ``err_unexpected`` and ``err_duplicate``) pass at seeds 1 to
+10 in the ``d17`` build. ``start_stall``, ``sq02``, ``sq05``, ``first_cycle`` and
+``frame_words`` pass at those seeds in the ``d17`` and ``d3`` builds, and
+``time_wrap`` with them in the ``wrap`` build against the model alone
+(``make -C dv/seq test-seeds SEEDS="1 2 3 4 5 6 7 8 9 10"`` with those
+tests).
 
 4.5 Not covered
 ---------------
@@ -647,6 +642,5 @@ The following are not covered by this testbench:
 - counter wrap at 32 bits;
 - ``D = 5``, which runs only by hand against the model alone
   (``make -C dv/seq test-model SMALL_D=5``, 184 passed);
-- the ``d3`` and ``wrap`` builds on the RTL, which run against the model
-  alone until the RTL builds at ``D = 3`` and has the ``TIME_RESET``
-  parameter.
+- the ``wrap`` build on the RTL, which runs against the model alone until
+  the RTL has the ``TIME_RESET`` parameter.
