@@ -295,15 +295,17 @@ compare every register, counter, ERRORS bit and snapshot word exactly.
 The testbench and the model are built for three configurations, given in
 the following table. The tests are written for any distance, so every build
 runs the same list, except ``time_wrap``, which needs a time that starts
-near the wrap.
+near the wrap, and ``small_fields``, which needs index and QID bits that
+the build drops.
 
 ============ ===================================== ==============================
 Build        Parameters                            Tests
 ============ ===================================== ==============================
 ``d17``      ``D = 17``                            every test but ``time_wrap``
+                                                   and ``small_fields``
 ``d3``       ``D = 3`` (``SMALL_D``)               every test but ``time_wrap``
-``wrap``     ``D = 17``, ``TIME_RESET`` 6,000      every test
-             cycles before 2^48
+``wrap``     ``D = 17``, ``TIME_RESET`` 6,000      every test but
+             cycles before 2^48                    ``small_fields``
 ============ ===================================== ==============================
 
 In the wrap build the time wraps 6,000 cycles after every reset, so every
@@ -535,6 +537,12 @@ round, and checks every port against the model.
    * - ``lat_cond``, ``lat_branch``, ``lat_round``, ``lat_result``
      - the latency targets of section 4.3
      - the figures against their targets
+   * - ``small_fields``
+     - in a small build, a map whose every index has the bit above those
+       the map RAM keeps set, and CPLAYs on Z ancillas whose QID has the
+       bit above those the core reads set
+     - map read back without the bit, no result unexpected or missing,
+       every CPLAY issued
    * - ``start_stall``
      - ten experiments of two rounds with ``m_result_tready`` low for
        30,000 cycles, then high
@@ -640,7 +648,8 @@ The following are not covered by this testbench:
 - ``NUM_FEEDLINES`` other than 80, and a program that runs past address
   1,023;
 - counter wrap at 32 bits;
-- ``D = 5``, which runs only by hand against the model alone
-  (``make -C dv/seq test-model SMALL_D=5``, 184 passed);
+- ``D = 5``, which runs only by hand
+  (``make -C dv/seq test SMALL_D=5 RTL_BUILDS=d5 MODEL_BUILDS=``, 61
+  passed and ``clear_race`` known on the RTL);
 - the ``wrap`` build on the RTL, which runs against the model alone until
   the RTL has the ``TIME_RESET`` parameter.

@@ -31,6 +31,7 @@ constexpr uint64_t kTimeReset = CQ_TIME_RESET;
 
 constexpr int index_bits(int count, int bits = 0) { return (1 << bits) >= count ? bits : index_bits(count, bits + 1); }
 constexpr int kIndexMask  = (1 << index_bits(kData)) - 1;  // map index bits that are stored
+constexpr int kQidMask    = (1 << index_bits(kQubits)) - 1;  // QID bits that the core reads
 
 static_assert(kStabs <= 160, "a round holds at most 160 stabilizer bits");
 using Round = std::array<uint32_t, 5>;  // stabilizer s in bit s

@@ -1672,6 +1672,51 @@ bool test_lat_result(const Options& options, uint64_t seed) {
 }
 
 // ============================================================================
+// Field bits a small build drops
+// ============================================================================
+// Every map index and every condition QID carries the bit above those the
+// build keeps. The map must read back without it and place every result as
+// the standard map does, and CPLAYs after the readout must be issued where
+// the ancilla read as their polarity.
+bool test_small_fields(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "small_fields", seed);
+  FeedMap map = FeedMap::standard();
+  for (auto& feedline : map.slot)
+    for (uint16_t& field : feedline)
+      if (field >> 9) field = static_cast<uint16_t>(field | (kIndexMask + 1));
+  prepare(bench, map);
+  bench.fabric.set_map(FeedMap::standard());
+  for (int f = 0; f < kFeedlines; f += 9) {
+    bench.write(seqreg::MAP_ADDR, f);
+    for (uint32_t addr : {seqreg::MAP_RDATA0, seqreg::MAP_RDATA1, seqreg::MAP_RDATA2}) bench.read(addr, nullptr, 0);
+  }
+  bench.run_apb();
+
+  int index = plan(bench, 1, 0, 2);
+  const PlannedExperiment& exp = bench.fabric.experiments()[index];
+  std::vector<int> qids;
+  for (int s = 0; s < kStabs; s += std::max(1, kStabs / 4)) qids.push_back(kQidZ + s);
+  Program program;
+  program.add(start(100, 1, 0));
+  program.add(meas(0, false));
+  program.add(wait(1500));
+  for (int qid : qids) program.add(cplay(0, qid & 0x3ff, 1, 2, qid | (kQidMask + 1), 0, ancilla_value(exp, qid)));
+  program.add(meas(0, false));
+  program.add(wait(kPeriod));
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  execute(bench, program, 1, 50000);
+  uint32_t issued = 0;
+  for (const CommandRecord& command : bench.commands()) issued += (command.word >> 62) == 0;
+  if (!bench.stopped() && issued != qids.size())
+    bench.fail("plays issued " + std::to_string(issued) + ", expected " + std::to_string(qids.size()));
+  expect_count(bench, seqreg::CNT_UNEXPECTED, "CNT_UNEXPECTED", is_zero, "0");
+  expect_count(bench, seqreg::CNT_INCOMPLETE, "CNT_INCOMPLETE", is_zero, "0");
+  return conclude(bench);
+}
+
+// ============================================================================
 // START stall
 // ============================================================================
 // Ten short experiments with m_result_tready low: four results fill the
@@ -2213,6 +2258,7 @@ void register_tests() {
   add("lat_branch", test_lat_branch);
   add("lat_round", test_lat_round);
   add("lat_result", test_lat_result);
+  add("small_fields", test_small_fields, kD == 17 ? "D = 17 keeps every map index and QID bit" : "");
   add("start_stall", test_start_stall);
   add("sq02", test_sq02);
   add("sq05", test_sq05);
