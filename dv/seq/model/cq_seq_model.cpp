@@ -357,6 +357,7 @@ struct Model::State {
   int pc = 0;
   int64_t earliest = 0;
   uint64_t pt = 0;
+  bool pt_behind = false;  // PT was before now since it was last loaded
   std::array<Loop, LOOP_LEVELS> loops{};
   int depth = 0;
   uint8_t tag_counter = 0;
@@ -478,7 +479,8 @@ void Model::State::reset() {
   running = error_halt = false;
   pc = 0;
   earliest = 0;
-  pt = 0;
+  pt = params.time_reset & TIME_MASK;
+  pt_behind = false;
   loops = {};
   depth = 0;
   tag_counter = 0;
@@ -695,7 +697,8 @@ void Model::State::core(int64_t c) {
       basis_x = field(w, 0, 1);
       no_reset = field(w, 1, 1);
       uint64_t lead = (time(c) + offset) & TIME_MASK;
-      if (before(pt, lead)) pt = lead;
+      if (pt_behind || before(pt, lead)) pt = lead;
+      pt_behind = false;
       ++unclosed;
       ++started;
       break;
@@ -774,10 +777,12 @@ void Model::State::core(int64_t c) {
 
     case OP_WAIT:
       pt = (pt + field(w, 0, 32)) & TIME_MASK;
+      pt_behind = false;
       break;
 
     case OP_RETIME:
       pt = (time(c) + offset) & TIME_MASK;
+      pt_behind = false;
       break;
 
     case OP_LOOP:
@@ -1485,6 +1490,9 @@ void Model::step(const Inputs& in) {
   s.core_idle_at_access = !s.running;
   s.closed_at_access = !s.open_in(c);
 
+  // A PT kept by an idle core can fall more than 2^47 cycles behind, where
+  // the order alone would take it for a later time
+  if (before(s.pt, s.time(c))) s.pt_behind = true;
   s.core(c);
   s.execute_queue(in, c);
   s.collect(in, c);
