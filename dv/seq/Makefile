@@ -173,11 +173,11 @@ test-seeds: $(foreach name,$(RTL_BUILDS),$(call rtl_bin,$(name))) $(foreach name
 # The listed known failures alone, each expected to fail still
 test-known: $(RTL_BIN)
 	@mkdir -p $(BUILD)/logs
-	@tests=$$(grep -v '^#' $(KNOWN) | awk 'NF {print $$1}' | paste -sd, -); \
+	@tests=$$(grep -v '^#' $(KNOWN) | awk 'NF {sub(/@.*/, "", $$1); print $$1}' | sort -u | paste -sd, -); \
 	if [ -z "$$tests" ]; then echo "no known failures listed"; echo "0 passed, 0 failed"; exit 0; fi; \
-	cd $(BUILD)/logs && $(RTL_BIN) $(RUN_FLAGS) +test=$$tests $(EXTRA) > $(BUILD)/logs/known.log 2>&1; \
-	  echo "exit $$?" >> $(BUILD)/logs/known.log
-	@$(SUMMARY) $(KNOWN) $(BUILD)/logs/known.log
+	(cd $(BUILD)/logs && $(RTL_BIN) $(RUN_FLAGS) +test=$$tests $(EXTRA) > $(BUILD)/logs/run_d17_known.log 2>&1; \
+	  echo "exit $$?" >> $(BUILD)/logs/run_d17_known.log); \
+	$(SUMMARY) $(KNOWN) $(BUILD)/logs/run_d17_known.log
 
 test-sim: $(SIM_BIN)
 	@mkdir -p $(BUILD)/logs
