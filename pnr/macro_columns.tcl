@@ -26,26 +26,16 @@ proc snap {value step offset} {
 }
 
 # ----------------------------------------------------------------------------
-# Macros
+# Columns of one master
 # ----------------------------------------------------------------------------
-set macros {}
-foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isBlock]} {
-    lappend macros $inst
-  }
-}
-set macros [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $macros]
-
-if {[llength $macros] > 0} {
-  # Every macro of the unit is one master, so one size serves.
+# Macros of a column sit two halos apart. The columns share the band width
+# evenly, and each channel lies on the pin side of its column.
+proc place_columns {block macros band_left band_width} {
+  global track_pitch offset_x halo_x halo_y
+  set dbu [$block getDefUnits]
   set master [[lindex $macros 0] getMaster]
   set width [expr {double([$master getWidth]) / $dbu}]
   set height [expr {double([$master getHeight]) / $dbu}]
-  foreach inst $macros {
-    if {[[$inst getMaster] getName] ne [$master getName]} {
-      error "macro_columns.tcl: macros of more than one master"
-    }
-  }
 
   # Side of the signal pins
   set pin_x 0.0
@@ -64,39 +54,83 @@ if {[llength $macros] > 0} {
   set pins_left [expr {$pin_x / $pin_count < [$master getWidth] / 2.0}]
   set orientation [expr {$pins_left ? "R0" : "MY"}]
 
-  # --------------------------------------------------------------------------
-  # Columns
-  # --------------------------------------------------------------------------
-  # Macros of a column sit two halos apart. The columns share the core
-  # width evenly, and each channel lies on the pin side of its column.
   set core [$block getCoreArea]
-  set core_left [expr {double([$core xMin]) / $dbu}]
   set core_bottom [expr {double([$core yMin]) / $dbu}]
-  set core_width [expr {double([$core dx]) / $dbu}]
   set core_height [expr {double([$core dy]) / $dbu}]
   set gap_y [expr {2.0 * $halo_y}]
 
-  set rows [expr {int(($core_height - 2.0 * $halo_y + $gap_y) / ($height + $gap_y))}]
-  if {$rows < 1} {
-    error "macro_columns.tcl: a macro of $height um does not fit the core height of $core_height um"
-  }
+  set rows [column_rows $height $core_height]
   set columns [expr {([llength $macros] + $rows - 1) / $rows}]
-  set pitch [expr {$core_width / $columns}]
+  set pitch [expr {$band_width / $columns}]
   set channel [expr {$pitch - $width}]
   if {$channel < 2.0 * $halo_x} {
-    error "macro_columns.tcl: $columns columns leave a channel of $channel um"
+    error "macro_columns.tcl: $columns columns of [$master getName] leave a channel of $channel um"
   }
   set stack [expr {$rows * $height + ($rows - 1) * $gap_y}]
   set bottom [expr {$core_bottom + ($core_height - $stack) / 2.0}]
-  puts "macro_columns.tcl: [llength $macros] macros in $columns columns of $rows, channel $channel um, pins [expr {$pins_left ? "left" : "right"}] of the master, orientation $orientation"
+  puts "macro_columns.tcl: [llength $macros] [$master getName] in $columns columns of $rows, channel $channel um, pins [expr {$pins_left ? "left" : "right"}] of the master, orientation $orientation"
 
   set index 0
   foreach inst $macros {
     set column [expr {$index / $rows}]
     set row [expr {$index % $rows}]
-    set x [snap [expr {$core_left + $column * $pitch + $channel}] $track_pitch $offset_x]
+    set x [snap [expr {$band_left + $column * $pitch + $channel}] $track_pitch $offset_x]
     set y [snap [expr {$bottom + $row * ($height + $gap_y)}] $track_pitch 0.0]
     place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
     incr index
+  }
+}
+
+proc column_rows {height core_height} {
+  global halo_y
+  set gap_y [expr {2.0 * $halo_y}]
+  set rows [expr {int(($core_height - 2.0 * $halo_y + $gap_y) / ($height + $gap_y))}]
+  if {$rows < 1} {
+    error "macro_columns.tcl: a macro of $height um does not fit the core height of $core_height um"
+  }
+  return $rows
+}
+
+# ----------------------------------------------------------------------------
+# Bands of masters
+# ----------------------------------------------------------------------------
+# A unit with macros of several masters splits the core into one band per
+# master, side by side in the order of the master names, each as wide as
+# its share of the summed column widths. A unit of one master gets the
+# whole core as its band.
+set groups [dict create]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    dict lappend groups [$master getName] $inst
+  }
+}
+
+if {[dict size $groups] > 0} {
+  set core [$block getCoreArea]
+  set core_left [expr {double([$core xMin]) / $dbu}]
+  set core_width [expr {double([$core dx]) / $dbu}]
+  set core_height [expr {double([$core dy]) / $dbu}]
+
+  set masters [lsort [dict keys $groups]]
+  set shares {}
+  set total 0
+  foreach name $masters {
+    set macros [dict get $groups $name]
+    set master [[lindex $macros 0] getMaster]
+    set rows [column_rows [expr {double([$master getHeight]) / $dbu}] $core_height]
+    set share [expr {(([llength $macros] + $rows - 1) / $rows) * [$master getWidth]}]
+    lappend shares $share
+    incr total $share
+  }
+
+  set before 0
+  foreach name $masters share $shares {
+    set macros [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} \
+      [dict get $groups $name]]
+    set band_left [expr {$core_left + $core_width * (double($before) / $total)}]
+    set band_width [expr {$core_width * (double($share) / $total)}]
+    place_columns $block $macros $band_left $band_width
+    incr before $share
   }
 }
