@@ -98,7 +98,7 @@ help:
 	@echo "make elab   synthesis lint: latches, loops, undriven and multiple drivers"
 	@echo "make synth  synthesis at D=17 with four engines, ASAP7 slow corner"
 	@echo "make synth-seq  synthesis of the sequencer at D=17, ASAP7 slow corner"
-	@echo "make pnr    layout and equivalence of the stable units (UNIT=NAME for one)"
+	@echo "make pnr    layout and equivalence of the decoder units (UNIT=NAME for one, BLOCK=sequencer)"
 	@echo "make gate   decoder netlist: smoke test and reset from unknown state"
 	@echo "make formal    SymbiYosys proofs at D=3"
 	@echo "make equiv     equivalence of synthesized units with their RTL"
@@ -435,16 +435,29 @@ synth-seq:
 # Each unit is synthesized on its own, laid out by the stock flow at the
 # slow corner with hold at the fast one, checked from the flow's reports
 # and proved equal to its RTL. UNIT=NAME lays out one unit, which need not
-# be in the list. Every run starts from an empty folder.
-PNR_DIR       := $(BUILD_DIR)/pnr
+# be in the list. Every run starts from an empty folder. BLOCK=sequencer
+# lays out the sequencer, which fits the flow whole, from the same config
+# and SDC.
+BLOCK         ?= decoder
 PNR_CONFIG    := pnr/config.mk
 PNR_SDC       := pnr/units.sdc
 PNR_CHECK     := pnr/check_layout.py
 PNR_PARAMS    := D=17
-PNR_UNITS     := cq_apb_regs cq_frame_out cq_commit_reorder cq_syn_ingest cq_defect_store \
-                 cq_dispatcher cq_cluster_engine
 PNR_CORES     ?= 2
 UNIT          ?=
+
+# Units and file list of each block
+PNR_UNITS_decoder   := cq_apb_regs cq_frame_out cq_commit_reorder cq_syn_ingest cq_defect_store \
+                       cq_dispatcher cq_cluster_engine
+PNR_LIST_decoder    := $(ASAP7_LIST)
+PNR_DIR_decoder     := $(BUILD_DIR)/pnr
+PNR_UNITS_sequencer := $(SEQ_TOP)
+PNR_LIST_sequencer  := $(SEQ_ASAP7_LIST)
+PNR_DIR_sequencer   := $(BUILD_DIR)/pnr_seq
+
+PNR_UNITS      = $(PNR_UNITS_$(BLOCK))
+PNR_LIST       = $(PNR_LIST_$(BLOCK))
+PNR_DIR        = $(PNR_DIR_$(BLOCK))
 PNR_RUN_UNITS  = $(or $(UNIT),$(PNR_UNITS))
 FLOW_MAKEFILE := $(FLOW_HOME)/Makefile
 
@@ -454,12 +467,13 @@ pnr_flow_dir    = $(call pnr_dir,$(1))/flow
 pnr_results_dir = $(call pnr_flow_dir,$(1))/results/asap7/$(1)/base
 
 pnr:
+	@test -n "$(PNR_UNITS)" || { echo "error: BLOCK=$(BLOCK) is neither decoder nor sequencer"; exit 1; }
 	$(call require_tools,$(SYNTH) $(PNR) $(EQUIV) $(PYTHON))
 	$(call require_macros)
-	$(call require_files,$(FLOW_MAKEFILE) $(PNR_CONFIG) $(PNR_SDC) $(PNR_CHECK))
+	$(call require_files,$(FLOW_MAKEFILE) $(PNR_CONFIG) $(PNR_SDC) $(PNR_CHECK) $(PNR_LIST))
 	@status=0; \
 	for unit in $(PNR_RUN_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	  $(MAKE) --no-print-directory pnr-unit BLOCK=$(BLOCK) UNIT=$$unit || status=1; \
 	done; \
 	echo; \
 	$(PYTHON) $(PNR_CHECK) --table $(foreach unit,$(PNR_RUN_UNITS),$(call pnr_dir,$(unit))/layout.json) \
@@ -470,11 +484,12 @@ pnr:
 # check does not stop the equivalence run, and status.txt records each.
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "error: pnr-unit needs UNIT=NAME"; exit 1; }
+	@test -n "$(PNR_LIST)" || { echo "error: BLOCK=$(BLOCK) is neither decoder nor sequencer"; exit 1; }
 	@dir=$(call pnr_dir,$(UNIT)); results=$(call pnr_results_dir,$(UNIT)); \
 	rm -rf $$dir; mkdir -p $$dir/synth $$results $$dir/equiv/in; \
 	start=$$(date +%s); status=0; \
 	echo "$(UNIT): synthesis ($(PNR_PARAMS)), log in $$dir/synth/synth.log"; \
-	$(call PNR_SYNTH,$$dir/synth,$(UNIT),$(ASAP7_LIST),$(PNR_PARAMS),$(PNR_SDC)) \
+	$(call PNR_SYNTH,$$dir/synth,$(UNIT),$(PNR_LIST),$(PNR_PARAMS),$(PNR_SDC)) \
 	  > $$dir/synth/synth.log 2>&1 \
 	  || { tail -n 20 $$dir/synth/synth.log; echo "error: $(UNIT): synthesis failed"; \
 	       echo "layout not-run" > $$dir/status.txt; exit 1; }; \
@@ -505,7 +520,7 @@ pnr-unit:
 	  echo "$(UNIT): equivalence of the routed netlist, log in $$dir/equiv/equiv.log"; \
 	  cp $$results/6_final.v $$dir/equiv/in/net.v; \
 	  cp -r $$dir/synth/stages $$dir/equiv/in/stages; \
-	  if $(call PNR_REF,$$dir/equiv/in,$(UNIT),$(ASAP7_LIST),$(PNR_PARAMS)) > $$dir/equiv/ref.log 2>&1 \
+	  if $(call PNR_REF,$$dir/equiv/in,$(UNIT),$(PNR_LIST),$(PNR_PARAMS)) > $$dir/equiv/ref.log 2>&1 \
 	     && $(call PNR_EQUIV_JOB,$$dir/equiv/job.yaml,$(UNIT),$$dir/equiv/in/findings.txt) \
 	     && ( cd $$dir/equiv && $(call PNR_EQUIV,job.yaml) > run.log 2>&1 ); then \
 	    equivalence=proved; \
