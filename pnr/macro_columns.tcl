@@ -96,8 +96,11 @@ proc column_rows {height core_height} {
 # ----------------------------------------------------------------------------
 # A unit with macros of several masters splits the core into one band per
 # master, side by side in the order of the master names, each as wide as
-# its share of the summed column widths. A unit of one master gets the
-# whole core as its band.
+# its share of the columns. Every column gets the same pitch, whatever the
+# macro width, because a narrow register file has more pins on its edge
+# than a wide RAM. With bands as wide as the macros, the channel of a
+# register file column was left with a short at one of its pins. A unit of
+# one master gets the whole core as its band.
 set groups [dict create]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -119,7 +122,7 @@ if {[dict size $groups] > 0} {
     set macros [dict get $groups $name]
     set master [[lindex $macros 0] getMaster]
     set rows [column_rows [expr {double([$master getHeight]) / $dbu}] $core_height]
-    set share [expr {(([llength $macros] + $rows - 1) / $rows) * [$master getWidth]}]
+    set share [expr {([llength $macros] + $rows - 1) / $rows}]
     lappend shares $share
     incr total $share
   }
