@@ -130,7 +130,7 @@ it needs. It runs the first six targets of the following table.
 | `make synth` | full-size synthesis of the decoder for ASAP7 at the slow corner, with the macro limits per unit |
 | `make synth-seq` | full-size synthesis of the sequencer for ASAP7 at the slow corner |
 | `make perf-seq-stream`, `make perf-seq-burst` | the sequencer with two decoders at `D = 17`: the stream and burst targets |
-| `make pnr` | layout of each unit at full size, with the report check and equivalence of the routed netlist (`UNIT=NAME` for one unit) |
+| `make pnr` | layout of each decoder unit at full size, with the report check and equivalence of the routed netlist (`UNIT=NAME` for one unit), and with `BLOCK=sequencer` layout of the whole sequencer |
 | `make gate` | the synthesized decoder: one top-level test bit-exact, and reset from unknown state |
 | `make equiv` | equivalence of the synthesized reorder buffer and edge support with their RTL |
 
@@ -152,6 +152,9 @@ The decoder is past 40,000 cells, so `make pnr` lays it out unit by unit at
 register block, the frame output, the reorder buffer, ingest, the defect
 store, the dispatcher and one engine slice (cluster engine with its edge
 support, peeler and macros). The top level only connects these units.
+The sequencer fits the flow whole (about 87,000 cells and 12 macros), so
+`make pnr BLOCK=sequencer` lays out `cq_sequencer` at `D = 17` in one run
+from the same config and SDC, with the same checks.
 
 ## Measured results
 
@@ -207,10 +210,26 @@ measured it.
 | Round formation: last result beat at t, both `m_syn_*_tvalid` by t + 8 | t + 6, also at most 6 cycles over 1,299 rounds of the stream runs | `make test` (`dv/seq` `lat_round`), `make perf-seq-stream` |
 | Result: the later last status beat at t, `m_result_tvalid` by t + 16 | t + 4 | `make test` (`dv/seq` `lat_result`), `make perf-seq-stream` |
 | Feed-forward: BRANCH on the decoded logical after n segments | the first command of the path 8 to 10 cycles after the deciding decoder's status beat, both bases | `make test` (`dv/system` `feed_forward`) |
-| 400 MHz at the ASAP7 slow corner | synthesis at full size meets 2.5 ns by the layout estimate (+21.0 ps); the worst path with an ideal clock has +24.0 ps, in the core's program-time add; not laid out | `make synth-seq` |
+| 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +123.0 ps of setup slack at WC and +2.0 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+21.0 ps), and the worst path with an ideal clock has +24.0 ps, in the core's program-time add | `make pnr BLOCK=sequencer`, `make synth-seq` |
 | Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 86,794 cells, 13,171 registers, 20,150.5 um2; no divider or latch | `make synth-seq` |
 | Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 equivalent (m61, with its reason in the table) | `make mutants` |
 | Tests | the sequencer's testbench: 57 tests pass, 1 known failure (below); the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` |
+
+The layout figures of `make pnr BLOCK=sequencer` are given in the next
+table, in the units of the decoder's table. Every net is routed, the router
+reports no DRC violation, every port has a minimum and a maximum delay,
+and the equivalence checker proves the routed netlist equal to the RTL.
+The run took 11.7 minutes on three flow cores, with synthesis and the
+equivalence check.
+
+| Unit | Area um2 | Cells | Macros | Setup WC | Hold BC | Setup BC | Hold WC |
+|---|---|---|---|---|---|---|---|
+| `cq_sequencer` (whole) | 21,423.5 | 99,911 | 12 | 123.0 | 2.0 | 552.5 | 45.6 |
+
+The worst setup path at WC runs from `s_apb_paddr` to `s_apb_prdata`
+through the register read mux, with both port budgets. After routing the
+core's program-time add has +368.2 ps, and the path from `m_cmd_tready`
+into the latest-result table's read register has +218.0 ps.
 
 ## Known issues
 
@@ -232,7 +251,10 @@ or a step not yet built.
   (750 ps input and output delay), and timing between units is not
   checked beyond that budget. One extraction corner serves both timing
   corners, hold is repaired to a 10 ps margin with 20 ps of hold
-  uncertainty, and no separate DRC or LVS deck is run on the GDS.
+  uncertainty, and no separate DRC or LVS deck is run on the GDS. The
+  sequencer is laid out whole with the same port budgets, and its hold
+  slack at the fast corner ends at +2.0 ps after detailed routing, below
+  the 10 ps repair margin (`make pnr BLOCK=sequencer`).
 - The gate-level run covers the synthesized netlist, not the routed ones,
   with one top-level test (`smoke`) and the reset from unknown state
   (`make gate`). The smoke build uses the synthesis tool's own cell models.
@@ -285,15 +307,16 @@ or a step not yet built.
   because Verilog-2005 has no local parameter there. They repeat the
   formulas of `rtl/cq_defs.vh` under other names, and some headers use
   literal widths for fixed fields. An instance must not override them.
-- The sequencer has no layout, no formal proof and no line or branch
-  coverage yet. The round-slot ordering and the queue's release rule are
-  asserted by its bound checkers in simulation only, and `make pnr`,
-  `make formal` and `make coverage` cover the decoder alone.
+- The sequencer has no formal proof and no line or branch coverage yet.
+  The round-slot ordering and the queue's release rule are asserted by its
+  bound checkers in simulation only, and `make formal` and
+  `make coverage` cover the decoder alone.
 - The sequencer's synthesis meets 2.5 ns with little margin: +21.0 ps by
   the layout estimate, +24.0 ps on the core's program-time add and +37.1 ps
   from `m_cmd_tready` through the queue's condition-read select into the
   latest-result table's read register (`make synth-seq`). No path fails, so
-  none was changed.
+  none was changed. After layout these paths have +368.2 ps and +218.0 ps
+  at the slow corner (`make pnr BLOCK=sequencer`).
 - The sequencer test `clear_race` fails and is listed in
   `dv/seq/known_failures.txt`. Counted events reach the register block one
   to four cycles after they happen at the ports, so a CNT_CLEAR written in
