@@ -210,7 +210,7 @@ measured it.
 | Round formation: last result beat at t, both `m_syn_*_tvalid` by t + 8 | t + 6, also at most 6 cycles over 1,299 rounds of the stream runs | `make test` (`dv/seq` `lat_round`), `make perf-seq-stream` |
 | Result: the later last status beat at t, `m_result_tvalid` by t + 16 | t + 4 | `make test` (`dv/seq` `lat_result`), `make perf-seq-stream` |
 | Feed-forward: BRANCH on the decoded logical after n segments | the first command of the path 8 to 10 cycles after the deciding decoder's status beat, both bases | `make test` (`dv/system` `feed_forward`) |
-| 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +123.0 ps of setup slack at WC and +2.0 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+21.0 ps), and the worst path with an ideal clock has +24.0 ps, in the core's program-time add | `make pnr BLOCK=sequencer`, `make synth-seq` |
+| 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +133.1 ps of setup slack at WC and +10.4 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+21.0 ps), and the worst path with an ideal clock has +24.0 ps, in the core's program-time add | `make pnr BLOCK=sequencer`, `make synth-seq` |
 | Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 86,794 cells, 13,171 registers, 20,150.5 um2; no divider or latch | `make synth-seq` |
 | Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 equivalent (m61, with its reason in the table) | `make mutants` |
 | Tests | the sequencer's testbench: 57 tests pass, 1 known failure (below); the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` |
@@ -219,17 +219,19 @@ The layout figures of `make pnr BLOCK=sequencer` are given in the next
 table, in the units of the decoder's table. Every net is routed, the router
 reports no DRC violation, every port has a minimum and a maximum delay,
 and the equivalence checker proves the routed netlist equal to the RTL.
-The run took 11.7 minutes on three flow cores, with synthesis and the
+The run took 10.6 minutes on three flow cores, with synthesis and the
 equivalence check.
 
 | Unit | Area um2 | Cells | Macros | Setup WC | Hold BC | Setup BC | Hold WC |
 |---|---|---|---|---|---|---|---|
-| `cq_sequencer` (whole) | 21,423.5 | 99,911 | 12 | 123.0 | 2.0 | 552.5 | 45.6 |
+| `cq_sequencer` (whole) | 21,360.6 | 99,042 | 12 | 133.1 | 10.4 | 562.8 | 46.3 |
 
 The worst setup path at WC runs from `s_apb_paddr` to `s_apb_prdata`
-through the register read mux, with both port budgets. After routing the
-core's program-time add has +368.2 ps, and the path from `m_cmd_tready`
-into the latest-result table's read register has +218.0 ps.
+through the register read mux, with both port budgets. A timing run by
+hand on the routed database and its extracted parasitics, which no make
+target repeats, gives +234.9 ps at WC to the core's program-time register
+and +240.8 ps on the path from `m_cmd_tready` into the latest-result
+table's read register.
 
 ## Known issues
 
@@ -252,9 +254,7 @@ or a step not yet built.
   checked beyond that budget. One extraction corner serves both timing
   corners, hold is repaired to a 10 ps margin with 20 ps of hold
   uncertainty, and no separate DRC or LVS deck is run on the GDS. The
-  sequencer is laid out whole with the same port budgets, and its hold
-  slack at the fast corner ends at +2.0 ps after detailed routing, below
-  the 10 ps repair margin (`make pnr BLOCK=sequencer`).
+  sequencer is laid out whole with the same port budgets.
 - The gate-level run covers the synthesized netlist, not the routed ones,
   with one top-level test (`smoke`) and the reset from unknown state
   (`make gate`). The smoke build uses the synthesis tool's own cell models.
@@ -315,8 +315,9 @@ or a step not yet built.
   the layout estimate, +24.0 ps on the core's program-time add and +37.1 ps
   from `m_cmd_tready` through the queue's condition-read select into the
   latest-result table's read register (`make synth-seq`). No path fails, so
-  none was changed. After layout these paths have +368.2 ps and +218.0 ps
-  at the slow corner (`make pnr BLOCK=sequencer`).
+  none was changed. After layout these paths have +234.9 ps and +240.8 ps
+  at the slow corner, by a timing run by hand on the database of
+  `make pnr BLOCK=sequencer`.
 - The sequencer test `clear_race` fails and is listed in
   `dv/seq/known_failures.txt`. Counted events reach the register block one
   to four cycles after they happen at the ports, so a CNT_CLEAR written in
