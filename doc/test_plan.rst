@@ -292,12 +292,36 @@ held the value for six cycles, because the block may show an event up to six
 cycles after it. The closing reads of every test, taken with the block idle,
 compare every register, counter, ERRORS bit and snapshot word exactly.
 
+The testbench and the model are built for three configurations, given in
+the following table. The tests are written for any distance, so every build
+runs the same list, except ``time_wrap``, which needs a time that starts
+near the wrap, and ``small_fields``, which needs index and QID bits that
+the build drops.
+
+============ ===================================== ==============================
+Build        Parameters                            Tests
+============ ===================================== ==============================
+``d17``      ``D = 17``                            every test but ``time_wrap``
+                                                   and ``small_fields``
+``d3``       ``D = 3`` (``SMALL_D``)               every test but ``time_wrap``
+``wrap``     ``D = 17``, ``TIME_RESET`` 6,000      every test but
+             cycles before 2^48                    ``small_fields``
+============ ===================================== ==============================
+
+In the wrap build the time wraps 6,000 cycles after every reset, so every
+test program crosses the wrap. The ``RTL_BUILDS`` variable of the makefile
+names the builds that run on the RTL, and the others run against the model
+alone. It holds ``d17`` and ``d3`` until the RTL has the ``TIME_RESET``
+parameter.
+
 The agents are a readout fabric, two decoder stand-ins, an APB master and a
 ready generator per output stream. The fabric answers each trigger after 200
 to 800 cycles with the results of a noisy surface-code experiment, in
 shuffled feedline order, and can leave out, repeat or add stale beats. Each
 decoder stand-in decodes the rounds it receives with the decoder model and
-returns segments of ten data words and a status word. Beyond the model, the
+returns segments of ceil(D^2/32) data words and a status word. A monitor
+checks the stream rules on ``m_cmd``, ``m_syn_x``, ``m_syn_z`` and
+``m_result``: a valid that waits for its ready stays high with its data. Beyond the model, the
 testbench checks every round of an undisturbed experiment against the
 injected noise, with round 0 of the type opposite the basis XORed out, and
 checks the raw and corrected logical of each valid result against a decode
@@ -311,18 +335,22 @@ failure.
 ==================================== =========================================
 Target                               Runs
 ==================================== =========================================
-``make -C dv/seq test``              every test once at its own seed, or
-                                     ``TEST=name SEED=n``
+``make -C dv/seq test``              every test once at its own seed in
+                                     every build, or ``TEST=name SEED=n``
+                                     in the builds that run it
 ``make -C dv/seq test-seeds``        every test at each seed of ``SEEDS``
-                                     (default 1 to 5)
+                                     (default 1 to 5) in every build
 ``make -C dv/seq test-known``        the known failures of section 4.4 alone
-``make -C dv/seq test-model``        the agents against the model alone
+``make -C dv/seq test-model``        the agents against the model alone,
+                                     in every build
 ``make -C dv/seq test-sim``          the testbench built by the simulator
 ``make -C dv/seq/model model-test``  directed programs against the model
                                      alone
 ==================================== =========================================
 
-The RTL build is placed at ``build/seq/rtl/Vcq_sequencer``. Verilator runs
+The RTL builds are placed at ``build/seq/rtl/Vcq_sequencer`` (``d17``),
+``build/seq/rtl_d3`` and ``build/seq/rtl_wrap``, and the model-only builds
+at ``build/seq/model_NAME``. Verilator runs
 from the repository root, so a copy of ``rtl/`` builds with
 ``ROOT=<copy> BUILD=<copy>/dv``, and its binary is placed at
 ``<copy>/dv/rtl/Vcq_sequencer``. The option ``+keep_going=N`` reports up to
@@ -509,6 +537,45 @@ round, and checks every port against the model.
    * - ``lat_cond``, ``lat_branch``, ``lat_round``, ``lat_result``
      - the latency targets of section 4.3
      - the figures against their targets
+   * - ``small_fields``
+     - in a small build, a map whose every index has the bit above those
+       the map RAM keeps set, and CPLAYs on Z ancillas whose QID has the
+       bit above those the core reads set
+     - map read back without the bit, no result unexpected or missing,
+       every CPLAY issued
+   * - ``start_stall``
+     - ten experiments of two rounds with ``m_result_tready`` low for
+       30,000 cycles, then high
+     - the ninth START waits (EXPERIMENTS 8, PC at the eighth END, no
+       experiment open), ``s_frame_*_tready`` low exactly while four
+       summaries of that type are held, no result taken while held, then
+       all ten results in experiment order
+   * - ``sq02``
+     - an abort that takes effect in cycle B against the final trigger's
+       cycle S, which the program has queued: B = S - 1, B = S, B = S with
+       ``m_cmd_tready`` low for four cycles, B = S + 1 likewise
+     - the final trigger discarded, accepted or sent late, the closing
+       round repeating the last syndrome round when the final slot is
+       discarded, the aborted flag and raw logical, the final readout's
+       results counted unexpected
+   * - ``sq05``
+     - plays at cycles S and S + 1 with the abort taking effect at
+       B = S - 1, S, S + 1, and at S and S + 2 with ``m_cmd_tready`` held
+       low across B
+     - the play presented in B stays until accepted with its data, every
+       command not presented by B is discarded, ``m_cmd_tvalid`` low after
+       the held play
+   * - ``time_wrap``
+     - in the wrap build: 80 plays at consecutive cycles from 40 before
+       the wrap, one stamp twice, then a START whose ``now + lead`` is past
+       the wrap and a four-round experiment with a CPLAY decided and one
+       unknown in each round, TIME_LO and TIME_HI read on both sides; six
+       MEAS at one stamp 300 cycles before
+       the wrap with a latency of 800; four plays held by ``m_cmd_tready``
+       across the wrap
+     - every command released in the cycle of its stamp or counted late
+       (one, then four), the START taking the later time, slip cycles on
+       both sides of the wrap and the timing flag, TIME_LO and TIME_HI
 
 4.3 Latency targets
 -------------------
@@ -548,12 +615,6 @@ it. The known failures are listed in the following table.
 ================ ==========================================================
 Test             Failure
 ================ ==========================================================
-``status_edges`` STATUS open and busy read 1, and MAP_RDATA reads and
-                 MAP_WDATA2 writes are refused, in the cycle after the one
-                 in which the closing round is formed. The Interface
-                 Specification, section 5.2, ends the experiment in that
-                 cycle, and section 8.1 of the specification holds busy
-                 until it.
 ``clear_race``   A CNT_CLEAR write in the cycle of a late command counts
                  it, although section 5.1 of the Interface Specification
                  says such an event is not counted. An ERRORS clear in
@@ -562,15 +623,18 @@ Test             Failure
                  one cycle after the event leaves LATE set.
 ================ ==========================================================
 
-The simulator build (``make -C dv/seq test-sim``) gives the same results
-at the tests' own seeds, with the same two known failures at the same
-cycles.
+The simulator build (``make -C dv/seq test-sim``, ``d17`` only) gives
+the same results at the tests' own seeds, with the same known failure
+at the same cycle.
 
-The first fault also fails other tests at some seeds, when a STATUS poll
-lands in the cycle after a closing round is formed. At seeds 1 to 10 it
-failed ``loop_nested`` and ``end`` (seed 2), ``sr03`` (seed 3),
-``pslverr`` (seed 8), and ``err_unexpected`` and ``err_duplicate``
-(seed 9).
+``status_edges`` has left the known failures. It and the tests that its
+fault failed at some seeds (``loop_nested``, ``end``, ``sr03``,
+``pslverr``, ``err_unexpected`` and ``err_duplicate``) pass at seeds 1 to
+10 in the ``d17`` build. ``start_stall``, ``sq02``, ``sq05``, ``first_cycle`` and
+``frame_words`` pass at those seeds in the ``d17`` and ``d3`` builds, and
+``time_wrap`` with them in the ``wrap`` build against the model alone
+(``make -C dv/seq test-seeds SEEDS="1 2 3 4 5 6 7 8 9 10"`` with those
+tests).
 
 4.5 Not covered
 ---------------
@@ -583,6 +647,9 @@ The following are not covered by this testbench:
   collected;
 - ``NUM_FEEDLINES`` other than 80, and a program that runs past address
   1,023;
-- counter wrap at 32 bits, PT wrap at 48 bits and TIME_HI above zero;
-- the START stall at four experiments started and not joined, which has
-  no directed test.
+- counter wrap at 32 bits;
+- ``D = 5``, which runs only by hand
+  (``make -C dv/seq test SMALL_D=5 RTL_BUILDS=d5 MODEL_BUILDS=``, 61
+  passed and ``clear_race`` known on the RTL);
+- the ``wrap`` build on the RTL, which runs against the model alone until
+  the RTL has the ``TIME_RESET`` parameter.
