@@ -47,9 +47,11 @@ uint16_t map_slot(int role, int index) { return static_cast<uint16_t>((role << 9
 // Tests
 // ============================================================================
 
-// The last feedline names X ancilla 0 and data qubit 0 in two slots each. The
-// second slot of a pair is a repeat within one beat, and both repeat the
-// standard feedline's result, so every readout drops exactly two results.
+// The last feedline names X ancilla 0 and data qubit 0 in two slots each,
+// and its beat goes first in every readout. The second slot of a pair is a
+// repeat within that beat, and the standard feedline's result repeats the
+// first, so every readout drops exactly two results as duplicates. A beat
+// after the round has closed would count as unexpected instead.
 bool test_duplicate_in_beat(const Options& options, uint64_t seed) {
   SeqBench bench(options, "duplicate_in_beat", seed);
   FeedMap map = FeedMap::standard();
@@ -59,6 +61,7 @@ bool test_duplicate_in_beat(const Options& options, uint64_t seed) {
   map.slot[extra][2] = map_slot(ROLE_DATA, 0);
   map.slot[extra][3] = map_slot(ROLE_DATA, 0);
   prepare(bench, map);
+  bench.fabric.first_feedline = extra;
 
   const int rounds = 5;
   bench.fabric.add_experiment(0, 0, rounds, 0.01, 0.01, bench.rng().next());
