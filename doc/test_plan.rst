@@ -23,7 +23,8 @@ the top-level tests of the ``d5z``, ``d5x`` and ``d17z`` builds and the test
 counts the hits of each point by name from the
 merged coverage data, and fails if a point named in this plan is missing
 from the data, or is not hit and has no reason in
-``dv/coverage/cover_reasons.tsv``.
+``dv/coverage/cover_reasons.tsv``. The same run measures the sequencer
+(section 4.5), whose points are named ``c_seq_*`` and counted apart.
 
 The test builds are listed in the following table. A run is named
 ``KIND_BUILD_TEST`` in the testbench makefile, and ``all`` runs every test
@@ -636,15 +637,200 @@ fault failed at some seeds (``loop_nested``, ``end``, ``sr03``,
 (``make -C dv/seq test-seeds SEEDS="1 2 3 4 5 6 7 8 9 10"`` with those
 tests).
 
-4.5 Not covered
+4.5 Coverage
+------------
+
+``make coverage`` measures line and branch coverage of every
+``rtl/cq_seq_*.v`` file and of ``rtl/cq_sequencer.v``, and the hits of the
+cover points below, from two builds with Verilator's line and user coverage:
+this testbench at ``D = 17``, which runs each of its tests in a process of
+its own, and the system testbench (``dv/system``), which runs the cases of
+its ``test`` target. The stream and burst runs are left out, because they
+reached no line, branch or cover point beyond these and take the longest.
+The ``d3`` and ``wrap`` builds of this testbench are not measured. The two
+builds and the decoder's coverage builds are made at the same time
+(``COVERAGE_BUILDS`` limits how many, ``COVERAGE_BUILD_JOBS`` their compile
+jobs), and their runs share ``COVERAGE_JOBS`` parallel jobs. The sequencer's data is
+merged apart from the decoder's, and the report gives each block's figures
+in sections of their own. The target is 90% of lines and 90% of branches
+(arms of an if, else or case). A line that no test can reach is listed in
+``dv/coverage/exclusions.tsv`` with its reason, and a cover point that no
+test reaches is listed in ``dv/coverage/cover_reasons.tsv``. The report
+fails if a figure is under the target, a section is missing, a test run
+fails other than as a listed known failure, or a cover point of the plan is
+neither hit nor given a reason.
+
+The cover points are cover properties in ``dv/seq/checkers/cq_seq_cover.sv``,
+bound to ``cq_seq_core``, ``cq_seq_timed_queue`` and ``cq_sequencer``. Those
+of the core and the queue observe the execute stage, the release logic and
+the credit counts, and the rest observe the unit interfaces of the
+specification, section 9, and the ports. They are listed in the following
+table with the tests and system cases that hit them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Every opcode executed, loops at both levels, both ENDLOOP outcomes
+     - ``nop``, ``loop_nested``, ``irq``, ``retime``, ``back_to_back``
+     - ``c_seq_op_nop``, ``c_seq_op_start``, ``c_seq_op_play``,
+       ``c_seq_op_cplay``, ``c_seq_op_meas_syndrome``,
+       ``c_seq_op_meas_final``, ``c_seq_op_wait``, ``c_seq_op_retime``,
+       ``c_seq_op_loop_outer``, ``c_seq_op_loop_inner``,
+       ``c_seq_op_endloop_back``, ``c_seq_op_endloop_exit``,
+       ``c_seq_op_end``, ``c_seq_op_irq``, ``c_seq_op_halt``
+   * - Each branch condition, taken, not taken and waiting, the logical
+       of each type over a prefix and the whole experiment
+     - ``branch_always``, ``branch_bit``, ``branch_logical``,
+       ``branch_unknown``, ``sr02``; system ``feed_forward``
+     - ``c_seq_branch_always``, ``c_seq_branch_bit_taken``,
+       ``c_seq_branch_bit_not_taken``, ``c_seq_branch_bit_wait``,
+       ``c_seq_branch_logical_taken``,
+       ``c_seq_branch_logical_not_taken``, ``c_seq_branch_logical_wait``,
+       ``c_seq_branch_logical_z``, ``c_seq_branch_logical_x``,
+       ``c_seq_branch_logical_whole``, ``c_seq_branch_logical_prefix``
+   * - Conditional commands issued, dropped as false, and dropped as
+       feedback late
+     - ``cplay_true``, ``cplay_false``, ``cplay_unknown``,
+       ``cplay_reset``, ``lat_cond``; system ``active_reset_400``
+     - ``c_seq_cplay_issued``, ``c_seq_cplay_false``,
+       ``c_seq_feedback_late``
+   * - Late commands and triggers, ``m_cmd_tready`` low in a release
+       cycle, commands back to back
+     - ``err_late``, ``cmd_stall``, ``sr01``, ``back_to_back``
+     - ``c_seq_late``, ``c_seq_trigger_late``,
+       ``c_seq_cmd_held_release``, ``c_seq_cmd_back_to_back``
+   * - Queue full, slot and FIFO credit stalls, each round FIFO at its
+       credit limit, the START stall, slip, a tag lap
+     - ``fifo_limit``, ``credit_fifo``, ``cplay_reset``,
+       ``abort_states``, ``start_stall``, ``err_slip``, ``tag_lap``,
+       ``sr02``; system ``fifo_full``
+     - ``c_seq_stall_queue_full``, ``c_seq_queue_full``,
+       ``c_seq_stall_slot``, ``c_seq_stall_credit_x``,
+       ``c_seq_stall_credit_z``, ``c_seq_fifo_x_credit_limit``,
+       ``c_seq_fifo_z_credit_limit``, ``c_seq_stall_start``,
+       ``c_seq_slip``, ``c_seq_slip_round``, ``c_seq_tag_lap``
+   * - Result beats back to back, unexpected (a whole beat too),
+       duplicate, and rounds filled at the deadline
+     - ``err_unexpected``, ``err_duplicate``, ``duplicate_in_beat``,
+       ``err_incomplete``, ``timeout_floor``; system ``readout_faults``
+     - ``c_seq_beat_back_to_back``, ``c_seq_unexpected``,
+       ``c_seq_unexpected_whole_beat``, ``c_seq_duplicate``,
+       ``c_seq_incomplete``
+   * - Syndrome rounds in both bases and both ancilla modes, final rounds
+       in both bases
+     - ``noise_z_reset``, ``noise_z_noreset``, ``noise_x_reset``,
+       ``noise_x_noreset``, ``back_to_back``
+     - ``c_seq_round_z_reset``, ``c_seq_round_z_noreset``,
+       ``c_seq_round_x_reset``, ``c_seq_round_x_noreset``,
+       ``c_seq_final_z``, ``c_seq_final_x``
+   * - Program errors of each cause, an illegal opcode and condition, an
+       error inside an experiment
+     - ``prog_errors``
+     - ``c_seq_op_illegal``, ``c_seq_branch_cond_illegal``,
+       ``c_seq_error_illegal``, ``c_seq_error_loop_open``,
+       ``c_seq_error_loop_close``, ``c_seq_error_no_final``,
+       ``c_seq_error_in_experiment``
+   * - Abort in each core state, with the slots, commands and closing
+       entries it discards or keeps
+     - ``abort_states``, ``abort``, ``abort_held_command``,
+       ``branch_unknown``; system ``abort_sweep``
+     - ``c_seq_abort_idle``, ``c_seq_abort_error_halt``,
+       ``c_seq_abort_halted_open``, ``c_seq_abort_closing``,
+       ``c_seq_abort_outside``, ``c_seq_abort_before_meas``,
+       ``c_seq_abort_syndrome``, ``c_seq_abort_after_final``,
+       ``c_seq_abort_queue_stall``, ``c_seq_abort_credit_stall``,
+       ``c_seq_abort_start_stall``, ``c_seq_abort_branch_wait``,
+       ``c_seq_round_discarded``, ``c_seq_final_discarded``,
+       ``c_seq_close_entry``, ``c_seq_close_no_meas``,
+       ``c_seq_flush_keeps_held``, ``c_seq_flush_discards``
+   * - Segment order and invalid segments of each type, a full summary
+       queue, each result flag, a held result
+     - ``err_order``, ``err_invalid``, ``frame_words``, ``result_stall``,
+       ``err_incomplete``, ``abort``; system ``result_hold``
+     - ``c_seq_order``, ``c_seq_invalid_z``, ``c_seq_invalid_x``,
+       ``c_seq_summary_full_z``, ``c_seq_summary_full_x``,
+       ``c_seq_result_held``, ``c_seq_result_valid``,
+       ``c_seq_result_invalid``, ``c_seq_result_aborted``,
+       ``c_seq_result_timing``, ``c_seq_result_readout``,
+       ``c_seq_result_order``
+   * - Program RAM written while running, map RAM written with an
+       experiment open
+     - ``pslverr``
+     - ``c_seq_pslverr_program_running``, ``c_seq_pslverr_map_open``
+
+The tests in ``dv/seq/tb/seq_tests_cover.cpp`` were written for points and
+lines that the other tests did not reach. Their expected values come from
+the specification and the model, and they are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``duplicate_in_beat``
+     - the last feedline mapped to X ancilla 0 and data qubit 0 in two
+       slots each and sent first in every readout, a five-round
+       experiment at ``p = q = 1%``
+     - CNT_DUPLICATE two per readout, no unexpected or filled result
+   * - ``abort_states``
+     - an abort at an error halt, halted with the final round pending, in a
+       branch wait outside an experiment, before the first MEAS and after
+       the final MEAS, on a full queue, on the START stall, on slot credit,
+       and again while the first abort's closing entry is pending
+     - one result per open experiment, each with the aborted flag
+   * - ``fifo_limit``
+     - both decoders refusing rounds until 64 rounds are due, in a
+       68-round experiment
+     - both FIFOs at 63 rounds in STATUS, slip cycles counted, the timing
+       flag of the result
+
+The measured figures are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Figure
+     - Measured
+     - Make target
+   * - Lines of ``rtl/cq_seq_*.v`` and ``rtl/cq_sequencer.v``
+     - 1,021 of 1,021 (100.0%), with 9 lines left out by the 6 lines
+       listed in ``dv/coverage/exclusions.tsv``
+     - ``make coverage``
+   * - Branches
+     - 354 of 354 (100.0%)
+     - ``make coverage``
+   * - Cover points
+     - 92 of 94 hit, 2 not hit with their reasons
+     - ``make coverage``
+   * - Runs
+     - 64 tests of this testbench and 17 system cases, every one passed
+     - ``make coverage``
+   * - Wall time
+     - 1,734 s (builds 1,549 s, runs 183 s), one build at a time with
+       three compile jobs and three runs at once, on a machine shared
+       with other work
+     - ``make coverage COVERAGE_BLOCKS=sequencer COVERAGE_BUILDS=1
+       COVERAGE_BUILD_JOBS=3 COVERAGE_JOBS=3``
+
+The system testbench's build of two decoders at ``D = 17`` took 1,192 s of
+those builds. Its cases and the tests of this testbench reach every line
+and branch that is not excluded, and the stream and burst runs, measured
+apart on the same build, add none.
+
+4.6 Not covered
 ---------------
 
 The following are not covered by this testbench:
 
 - the Stream, Burst, and Clock and RAM targets of the specification,
   section 10, which are not measured here;
-- line, branch or cover-point coverage of the sequencer, which is not
-  collected;
 - ``NUM_FEEDLINES`` other than 80, and a program that runs past address
   1,023;
 - counter wrap at 32 bits;

@@ -124,7 +124,7 @@ it needs. It runs the first six targets of the following table.
 | `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks, Verible format and lint of every RTL file, and a Verilog-2005 parse (waivers in `lint/`) |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the decoder at `D = 3` through both Yosys front ends (`formal/`) |
-| `make coverage` | line and branch coverage of the decoder's RTL and the cover points of its test plan (`dv/coverage`) |
+| `make coverage` | line and branch coverage of the decoder's and the sequencer's RTL and the cover points of the test plan, one report section per block (`dv/coverage`) |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` of both blocks (deliberate test bugs on copies), the rows of one block with `MUTANT_BLOCK=decoder` or `MUTANT_BLOCK=sequencer` |
 | `make test` | the decoder's top-level and engine-slice testbenches, the RAM-view test (`dv/Makefile`), its model tests (`dv/model`) and measured targets (`dv/perf`), the sequencer's model test and testbench (`dv/seq`), and the short cases of the system testbench (`dv/system`), ending with one total line |
 | `make synth` | full-size synthesis of the decoder for ASAP7 at the slow corner, with the macro limits per unit |
@@ -212,6 +212,7 @@ measured it.
 | Feed-forward: BRANCH on the decoded logical after n segments | the first command of the path 8 to 10 cycles after the deciding decoder's status beat, both bases | `make test` (`dv/system` `feed_forward`) |
 | 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +133.1 ps of setup slack at WC and +10.4 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+21.0 ps), and the worst path with an ideal clock has +24.0 ps, in the core's program-time add | `make pnr BLOCK=sequencer`, `make synth-seq` |
 | Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 86,794 cells, 13,171 registers, 20,150.5 um2; no divider or latch | `make synth-seq` |
+| 90% line and branch coverage | 100.0% of 1,021 lines and 100.0% of 354 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` (6 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`), from the sequencer's testbench and the system cases; 92 of the 94 sequencer cover points of the test plan hit, 2 not hit with their reasons | `make coverage` |
 | Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 equivalent (m61, with its reason in the table) | `make mutants` |
 | Tests | the sequencer's testbench: 57 tests pass, 1 known failure (below); the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` |
 
@@ -300,17 +301,19 @@ or a step not yet built.
   the logical value does not change. The equivalence checker found it
   equal to the original at D = 17 for both check types, in a run that no
   make target repeats. m61 is not waived in the table.
-- One cover point of the test plan is not hit, with its reason in
-  `dv/coverage/cover_reasons.tsv`: the internal-error reason, which cannot
-  be caused from the ports.
+- One cover point of the decoder's test plan is not hit, with its reason
+  in `dv/coverage/cover_reasons.tsv`: the internal-error reason, which
+  cannot be caused from the ports. Two of the sequencer's are not hit: a
+  frame beat waiting on a full summary queue of either type, which the
+  START stall rules out for a decoder that sends only frames of started
+  experiments.
 - The module headers give their derived widths as header parameters,
   because Verilog-2005 has no local parameter there. They repeat the
   formulas of `rtl/cq_defs.vh` under other names, and some headers use
   literal widths for fixed fields. An instance must not override them.
-- The sequencer has no formal proof and no line or branch coverage yet.
-  The round-slot ordering and the queue's release rule are asserted by its
-  bound checkers in simulation only, and `make formal` and
-  `make coverage` cover the decoder alone.
+- The sequencer has no formal proof yet. The round-slot ordering and the
+  queue's release rule are asserted by its bound checkers in simulation
+  only, and `make formal` covers the decoder alone.
 - The sequencer's synthesis meets 2.5 ns with little margin: +21.0 ps by
   the layout estimate, +24.0 ps on the core's program-time add and +37.1 ps
   from `m_cmd_tready` through the queue's condition-read select into the
