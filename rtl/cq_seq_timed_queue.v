@@ -64,15 +64,16 @@ module cq_seq_timed_queue #(
   // ==========================================================================
   // The two counts ahead of now feed the release compares, so each compare
   // starts from a register. Times wrap, and one is before another when
-  // their difference has its top bit set.
+  // their difference has its top bit set. That bit is formed from the top
+  // bits and a compare of the rest, which synthesizes as fast as the plain
+  // compare.
 
   function time_before;
     input [SEQ_TIME_W-1:0] time_a;
     input [SEQ_TIME_W-1:0] time_b;
-    reg [SEQ_TIME_W-1:0] difference;
     begin
-      difference  = time_a - time_b;
-      time_before = difference[SEQ_TIME_W-1];
+      time_before = (time_a[SEQ_TIME_W-1] ^ time_b[SEQ_TIME_W-1]) ^
+          (time_a[SEQ_TIME_W-2:0] < time_b[SEQ_TIME_W-2:0]);
     end
   endfunction
 
