@@ -384,8 +384,11 @@ following:
   beat is accepted on ``m_syn`` and when a discarded syndrome slot is
   taken.
 
-One of the 64 FIFO entries is therefore held for a closing beat after an
-abort, and a decoder that stalls never causes a loss. While the core runs
+A START executes in cycle ``c`` only when, for each FIFO, the rounds
+reserved before ``c`` are at most 63. One of the 64 FIFO entries is
+therefore held for the closing beat of the open experiment, also when an
+earlier aborted experiment's closing beat still waits in the FIFO, and a
+decoder that stalls never causes a loss. While the core runs
 ahead of real time a credit stall costs nothing. The raw-logical entry of an
 experiment is held from its START (section 2.4), so a final MEAS always
 finds one.
