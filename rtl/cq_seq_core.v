@@ -84,6 +84,7 @@ module cq_seq_core #(
 
   localparam [OCC_W-1:0]         QUEUE_DEPTH   = 7'd64;
   localparam [FIFO_COUNT_W-1:0]  RESERVE_LIMIT = 7'd62;
+  localparam [FIFO_COUNT_W-1:0]  START_LIMIT   = 7'd63;
   localparam [OPEN_W-1:0]        MAX_OPEN      = 3'd4;
 
   // decoded instruction kinds, one bit each
@@ -328,6 +329,7 @@ module cq_seq_core #(
   wire             slot_free;
   wire             fifo_room;
   wire             credit;
+  wire             start_ready;
   wire             start_go;
   wire             stall;
 
@@ -339,16 +341,20 @@ module cq_seq_core #(
   assign fifo_room = (reserved_x_reg <= RESERVE_LIMIT) & (reserved_z_reg <= RESERVE_LIMIT);
   assign credit = slot_free & fifo_room;
 
+  // A START leaves one entry of each FIFO for its experiment's closing beat,
+  // also while an earlier aborted experiment's closing beat still waits.
+  assign start_ready = (unjoined_reg < MAX_OPEN) & (reserved_x_reg <= START_LIMIT) &
+      (reserved_z_reg <= START_LIMIT);
+
   assign stall = ((kind_reg[K_PLAY] | kind_reg[K_CPLAY] | kind_reg[K_MEAS]) & queue_full) |
-      (kind_reg[K_MEAS] & ~credit) | (kind_reg[K_START] & (unjoined_reg >= MAX_OPEN)) |
+      (kind_reg[K_MEAS] & ~credit) | (kind_reg[K_START] & ~start_ready) |
       ((kind_reg[K_BIT] | kind_reg[K_LOGICAL]) & ~cond_ready);
 
   assign fire = ex_valid_reg & ~err_any & ~stall & ~abort;
 
   // START written out alone, because the open flag and the logical query
   // take it in the same cycle
-  assign start_go = ex_valid_reg & kind_reg[K_START] & ~in_exp_reg &
-      (unjoined_reg < MAX_OPEN) & ~abort;
+  assign start_go = ex_valid_reg & kind_reg[K_START] & ~in_exp_reg & start_ready & ~abort;
 
   // ==========================================================================
   // Run control
