@@ -191,7 +191,8 @@ is read in ``E``. The rules below give every execute cycle.
      less commands accepted or dropped before ``c``.
    - MEAS: no credit (section 6).
    - START: four experiments started and not yet joined into a result
-     (started before ``c``, less joins before ``c``).
+     (started before ``c``, less joins before ``c``), or more than 63 rounds
+     reserved in a FIFO (section 6).
    - BRANCH on a bit: the condition is not known in the table state of the
      end of cycle ``c - 2``, or ``c`` is earlier than three cycles after the
      last MEAS executed.
