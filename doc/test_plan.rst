@@ -310,9 +310,8 @@ Build        Parameters                            Tests
 
 In the wrap build the time wraps 6,000 cycles after every reset, so every
 test program crosses the wrap. The ``RTL_BUILDS`` variable of the makefile
-names the builds that run on the RTL, and the others run against the model
-alone. It holds ``d17`` and ``d3`` until the RTL has the ``TIME_RESET``
-parameter.
+names the builds that run on the RTL (all three by default), and the
+others run against the model alone.
 
 The agents are a readout fabric, two decoder stand-ins, an APB master and a
 ready generator per output stream. The fabric answers each trigger after 200
@@ -610,22 +609,14 @@ branches, ``lat_round`` 22 rounds and ``lat_result`` 4 experiments.
 A test that fails for a shown fault of the RTL or of the specification
 stays in the suite and is listed in ``dv/seq/known_failures.txt`` with its
 reason. ``make -C dv/seq test`` reports it as known and does not fail on
-it. The known failures are listed in the following table.
+it. No test is listed at present. ``clear_race`` left the list when the
+counter and ERRORS clears were aligned with the event rules of the
+Interface Specification, section 5.1 and 5.4, and ``sq02`` when the
+specification gave the rule for a trigger accepted after an abort.
 
-================ ==========================================================
-Test             Failure
-================ ==========================================================
-``clear_race``   A CNT_CLEAR write in the cycle of a late command counts
-                 it, although section 5.1 of the Interface Specification
-                 says such an event is not counted. An ERRORS clear in
-                 that cycle clears LATE and ``irq`` for one cycle,
-                 although section 5.4 leaves the bit set. An ERRORS clear
-                 one cycle after the event leaves LATE set.
-================ ==========================================================
-
-The simulator build (``make -C dv/seq test-sim``, ``d17`` only) gives
-the same results at the tests' own seeds, with the same known failure
-at the same cycle.
+The simulator build (``make -C dv/seq test-sim``, ``d17`` only) gave the
+same results at the tests' own seeds before that alignment, with
+``clear_race`` failing at the same cycle, and has not been run since.
 
 ``status_edges`` has left the known failures. It and the tests that its
 fault failed at some seeds (``loop_nested``, ``end``, ``sr03``,
@@ -650,6 +641,4 @@ The following are not covered by this testbench:
 - counter wrap at 32 bits;
 - ``D = 5``, which runs only by hand
   (``make -C dv/seq test SMALL_D=5 RTL_BUILDS=d5 MODEL_BUILDS=``, 61
-  passed and ``clear_race`` known on the RTL);
-- the ``wrap`` build on the RTL, which runs against the model alone until
-  the RTL has the ``TIME_RESET`` parameter.
+  passed and ``clear_race`` known on the RTL before the clear alignment).

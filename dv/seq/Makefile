@@ -84,7 +84,7 @@ wrap_DIR                := rtl_wrap
 
 # Builds that make test and test-seeds run on the RTL; the others run
 # against the model alone until their RTL is in
-RTL_BUILDS   ?= d17 d$(SMALL_D)
+RTL_BUILDS   ?= d17 d$(SMALL_D) wrap
 MODEL_BUILDS ?= $(filter-out $(RTL_BUILDS),$(BUILD_NAMES))
 
 rtl_bin   = $(BUILD)/$($(1)_DIR)/Vcq_sequencer
