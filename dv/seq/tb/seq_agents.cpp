@@ -215,9 +215,12 @@ void Fabric::start_readout(int kind, int tag, cq::Rng& rng, uint64_t now) {
     if (((beats[b] >> 8) & 0xff) == 0) beats.erase(beats.begin() + b);
     exp.disturbed = true;
   }
-  if (faults.duplicate > 0.0 && rng.chance(faults.duplicate)) {
-    size_t b = rng.below(static_cast<int>(beats.size()));
-    size_t at = b + 1 + rng.below(static_cast<int>(beats.size() - b));
+  // The copy goes before the readout's last beat, because a copy after it
+  // meets a closed slot and counts as unexpected. Small builds have only two
+  // beats per readout.
+  if (faults.duplicate > 0.0 && rng.chance(faults.duplicate) && beats.size() > 1) {
+    size_t b = rng.below(static_cast<int>(beats.size()) - 1);
+    size_t at = b + 1 + rng.below(static_cast<int>(beats.size() - 1 - b));
     beats.insert(beats.begin() + at, beats[b]);
   }
   if (faults.stale > 0.0 && rng.chance(faults.stale)) {

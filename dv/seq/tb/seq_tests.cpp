@@ -1740,12 +1740,11 @@ bool test_start_stall(const Options& options, uint64_t seed) {
   }
   program.add(halt());
 
-  // Summaries held per type: last status beats accepted two or more cycles
-  // ago, less results joined. A join is seen as the result FIFO drains, so
-  // the count is exact only while m_result_tready is low.
+  // While m_result_tready is low, results 0 to 3 join into the result FIFO
+  // and the summaries of experiments 4 to 7 stay queued, so a type's queue
+  // is full from the second cycle after its eighth last status beat
   const uint64_t release = 30000;
   bench.result_ready.hold_low(0, release);
-  int last_status[2] = {0, 0};
   std::vector<uint64_t> status_cycle[2];
   bench.decoder_z.on_status = [&](int, bool last, uint64_t t) { if (last) status_cycle[0].push_back(t); };
   bench.decoder_x.on_status = [&](int, bool last, uint64_t t) { if (last) status_cycle[1].push_back(t); };
@@ -1755,11 +1754,9 @@ bool test_start_stall(const Options& options, uint64_t seed) {
     if (out.m_result_tvalid && in.m_result_tready && first_accept == 0) first_accept = t;
     if (t >= release) return;
     for (int type = 0; type < 2; ++type) {
-      last_status[type] = 0;
-      for (uint64_t c : status_cycle[type]) last_status[type] += c + 2 <= t;
-      // Results 0 to 3 join into the result FIFO, so four summaries stay in
-      // the queue once experiment 7 has finished
-      bool full = last_status[type] - 4 >= 4;
+      int finished = 0;
+      for (uint64_t c : status_cycle[type]) finished += c + 2 <= t;
+      bool full = finished >= held;
       bool ready = type == 0 ? out.s_frame_z_tready : out.s_frame_x_tready;
       low_cycles[type] += !ready;
       wrong_ready[type] += ready == full;
@@ -1869,7 +1866,6 @@ bool test_sq02(const Options& options, uint64_t seed) {
       abort.schedule(bench, final_stamp + c.b);
       if (c.hold > 0) bench.cmd_ready.hold_low(final_stamp, final_stamp + c.hold);
     };
-    uint64_t unexpected_before = 0;
     bench.run_program(0);
     bench.run_apb();
     bench.run_until([&] { return abort.access >= 0; }, 20000, "the abort");
@@ -1910,7 +1906,7 @@ bool test_sq02(const Options& options, uint64_t seed) {
       }
       uint32_t unexpected = reg(bench, seqreg::CNT_UNEXPECTED);
       uint32_t want = c.discarded && c.hold > 0 ? kData : 0;
-      if (unexpected - unexpected_before != want)
+      if (unexpected != want)
         bench.fail(label + "CNT_UNEXPECTED " + std::to_string(unexpected) + ", expected " + std::to_string(want));
     }
     ok &= conclude(bench);
@@ -2012,8 +2008,8 @@ bool test_sq05(const Options& options, uint64_t seed) {
 // ============================================================================
 // Time wrap
 // ============================================================================
-// The build's time starts TIME_RESET after reset and wraps at 2^48, 6,000
-// cycles later in the shipped wrap build. Cycles below are counted from reset.
+// The time reads TIME_RESET in the first cycle after reset and wraps at 2^48,
+// 6,000 cycles later in the wrap build. Cycles below count from reset.
 constexpr uint64_t kWrap = ((1ull << 48) - kTimeReset) & ((1ull << 48) - 1);
 
 uint64_t block_time(uint64_t cycle) { return (kTimeReset + cycle) & ((1ull << 48) - 1); }
@@ -2057,7 +2053,7 @@ bool test_time_wrap(const Options& options, uint64_t seed) {
     SeqBench bench(options, "time_wrap", seed);
     prepare(bench);
     bench.fabric.set_latency(200, 300);
-    int planned = plan(bench, 0, 0, 4, 0.01, 0.01);
+    plan(bench, 0, 0, 4, 0.01, 0.01);
     const uint64_t run = 1500, first = run + 3;
     Program program;
     program.add(retime(0));
@@ -2087,7 +2083,6 @@ bool test_time_wrap(const Options& options, uint64_t seed) {
       });
     }
     if (wrap_run_ready(bench, run, program)) bench.finish_program(1, 40000);
-    (void)planned;
     if (!bench.stopped()) {
       int late = check_stamps(bench, "dense plays: ", true);
       int before = 0, after = 0;
@@ -2262,7 +2257,8 @@ void register_tests() {
   add("start_stall", test_start_stall);
   add("sq02", test_sq02);
   add("sq05", test_sq05);
-  add("time_wrap", test_time_wrap, kTimeReset ? "" : "its time starts at 0, far from the wrap at 2^48");
+  add("time_wrap", test_time_wrap,
+      kWrap >= 3000 && kWrap <= 20000 ? "" : "its time must start 3,000 to 20,000 cycles before the wrap at 2^48");
 }
 
 bool starts_with(const std::string& text, const std::string& prefix) {
