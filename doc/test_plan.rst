@@ -441,7 +441,7 @@ round, and checks every port against the model.
        144 to 511 and data indexes 289 to 511 in an open slot
      - CNT_UNEXPECTED
    * - ``err_duplicate``
-     - a repeated beat in every readout
+     - a repeated beat in every readout, ahead of its last beat
      - CNT_DUPLICATE
    * - ``err_incomplete``
      - one result left out of half the readouts, both modes
@@ -618,14 +618,14 @@ The simulator build (``make -C dv/seq test-sim``, ``d17`` only) gave the
 same results at the tests' own seeds before that alignment, with
 ``clear_race`` failing at the same cycle, and has not been run since.
 
-``status_edges`` has left the known failures. It and the tests that its
-fault failed at some seeds (``loop_nested``, ``end``, ``sr03``,
-``pslverr``, ``err_unexpected`` and ``err_duplicate``) pass at seeds 1 to
-10 in the ``d17`` build. ``start_stall``, ``sq02``, ``sq05``, ``first_cycle`` and
-``frame_words`` pass at those seeds in the ``d17`` and ``d3`` builds, and
-``time_wrap`` with them in the ``wrap`` build against the model alone
-(``make -C dv/seq test-seeds SEEDS="1 2 3 4 5 6 7 8 9 10"`` with those
-tests).
+At seeds 1 to 10 (``make -C dv/seq test-seeds
+SEEDS="1 2 3 4 5 6 7 8 9 10"``) every test passed in the three builds,
+1,847 runs, except ``err_duplicate`` in the ``d3`` build at seeds 1, 6
+and 9. There a readout has two beats, and the repeated beat came after the
+last one and met a closed slot, so it counted as unexpected. The fabric now
+places the repeated beat ahead of the readout's last beat, and
+``err_duplicate``, ``small_fields``, ``start_stall``, ``sq02``, ``sq05``
+and ``time_wrap`` pass at those seeds in every build that runs them.
 
 4.5 Not covered
 ---------------
