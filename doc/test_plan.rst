@@ -619,9 +619,8 @@ same results at the tests' own seeds before that alignment, with
 ``clear_race`` failing at the same cycle, and has not been run since.
 
 At seeds 1 to 10 (``make -C dv/seq test-seeds
-SEEDS="1 2 3 4 5 6 7 8 9 10"``) every test passed in the three builds,
-1,847 runs, except ``err_duplicate`` in the ``d3`` build at seeds 1, 6
-and 9. There a readout has two beats, and the repeated beat came after the
+SEEDS="1 2 3 4 5 6 7 8 9 10"``) 1,847 of 1,850 runs passed. The three
+failures were ``err_duplicate`` in the ``d3`` build at seeds 1, 6 and 9. There a readout has two beats, and the repeated beat came after the
 last one and met a closed slot, so it counted as unexpected. The fabric now
 places the repeated beat ahead of the readout's last beat, and
 ``err_duplicate``, ``small_fields``, ``start_stall``, ``sq02``, ``sq05``
