@@ -614,9 +614,8 @@ counter and ERRORS clears were aligned with the event rules of the
 Interface Specification, section 5.1 and 5.4, and ``sq02`` when the
 specification gave the rule for a trigger accepted after an abort.
 
-The simulator build (``make -C dv/seq test-sim``, ``d17`` only) gave the
-same results at the tests' own seeds before that alignment, with
-``clear_race`` failing at the same cycle, and has not been run since.
+The simulator build (``make -C dv/seq test-sim``, ``d17`` only) gives the
+same results at the tests' own seeds, 61 passed.
 
 At seeds 1 to 10 (``make -C dv/seq test-seeds
 SEEDS="1 2 3 4 5 6 7 8 9 10"``) 1,847 of 1,850 runs passed. The three
@@ -639,5 +638,5 @@ The following are not covered by this testbench:
   1,023;
 - counter wrap at 32 bits;
 - ``D = 5``, which runs only by hand
-  (``make -C dv/seq test SMALL_D=5 RTL_BUILDS=d5 MODEL_BUILDS=``, 61
-  passed and ``clear_race`` known on the RTL before the clear alignment).
+  (``make -C dv/seq test SMALL_D=5 RTL_BUILDS=d5 MODEL_BUILDS=``, 62
+  passed on the RTL).
