@@ -25,6 +25,7 @@ constexpr int      QUEUE_DEPTH   = 64;
 constexpr int      FIFO_DEPTH    = 64;
 constexpr int      ROUND_SLOTS   = 4;
 constexpr int      RESERVE_LIMIT = 62;
+constexpr int      START_LIMIT   = 63;  // room for the new experiment's closing beat
 constexpr int      RESULT_DEPTH  = 4;
 constexpr int      SUMMARY_DEPTH = 4;
 constexpr int      IN_FLIGHT     = 4;
@@ -689,6 +690,7 @@ void Model::State::core(int64_t c) {
     case OP_START: {
       if (in_exp) return program_error(c, PERR_ILLEGAL);
       if (started - joined >= IN_FLIGHT) return;
+      if (reserved[TYPE_X] > START_LIMIT || reserved[TYPE_Z] > START_LIMIT) return;
       experiment = exp_counter;
       exp_counter = static_cast<uint16_t>(exp_counter + 1);
       any_started = true;
@@ -1222,7 +1224,8 @@ uint32_t Model::State::status(int64_t c) const {
 // An experiment is open from the cycle its START executes
 bool Model::State::start_executes(int64_t c) const {
   if (!running || c < earliest || (abort_at != NEVER && c >= abort_at)) return false;
-  return field(program[pc], 60, 4) == OP_START && !in_exp && started - joined < IN_FLIGHT;
+  return field(program[pc], 60, 4) == OP_START && !in_exp && started - joined < IN_FLIGHT &&
+         reserved[TYPE_X] <= START_LIMIT && reserved[TYPE_Z] <= START_LIMIT;
 }
 
 bool Model::State::refused(bool write, uint32_t address, int64_t c) const {
