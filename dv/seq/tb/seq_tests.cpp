@@ -2006,6 +2006,89 @@ bool test_sq05(const Options& options, uint64_t seed) {
 }
 
 // ============================================================================
+// Room for a closing beat
+// ============================================================================
+// The X-check decoder takes nothing while experiment A fills FIFO X with 63
+// rounds and is aborted, so its closing beat makes 64. The START of B must
+// wait until one beat leaves, and B's own abort then fills the last entry.
+bool test_closing_room(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "closing_room", seed);
+  prepare(bench);
+  const uint64_t forever = UINT64_MAX / 2;
+  bench.decoder_x.ready.hold_low(0, forever);
+  int first = plan(bench, 0, 0, 70, 0.005, 0.005);
+  int second = plan(bench, 1, 0, 2, 0.005, 0.005);
+  Program program;
+  program.experiment(0, 0, 70, 100, 50);
+  program.add(halt());
+  uint32_t later = program.here();
+  program.experiment(1, 0, 2, 100, kPeriod);
+  program.add(halt());
+  bench.load_program(program);
+
+  auto status = [&bench] { return reg(bench, seqreg::STATUS); };
+  auto fifo_x = [&status] { return (status() >> 16) & 0x7f; };
+  auto wait_idle = [&bench, &status] {
+    bench.run_until([&] { bench.run_cycles(100); return (status() & seqreg::STATUS_BUSY) == 0; }, 20000,
+                    "the closing round");
+  };
+
+  // Experiment A to 63 rounds in FIFO X, then its abort
+  bench.run_program(0);
+  bench.run_apb();
+  bench.run_until([&] { bench.run_cycles(200); return fifo_x() >= 63; }, 60000, "63 rounds in FIFO X");
+  uint32_t held = fifo_x();
+  bench.abort();
+  bench.run_apb();
+  bench.fabric.experiments()[first].disturbed = true;
+  bench.fabric.abandon_experiment();
+  wait_idle();
+  uint32_t full = fifo_x();
+
+  // Experiment B waits at its START
+  bench.run_program(later);
+  bench.run_apb();
+  bench.run_cycles(2000);
+  uint32_t waiting = reg(bench, seqreg::EXPERIMENTS);
+
+  // One beat leaves FIFO X, B starts and waits for credit, then its abort
+  uint64_t gap = bench.now() + 10;
+  bench.decoder_x.ready.clear_holds();
+  bench.decoder_x.ready.hold_low(0, gap);
+  bench.decoder_x.ready.hold_low(gap + 1, forever);
+  bench.run_cycles(200);
+  uint32_t started = reg(bench, seqreg::EXPERIMENTS);
+  bench.abort();
+  bench.run_apb();
+  bench.fabric.experiments()[second].disturbed = true;
+  bench.fabric.abandon_experiment();
+  wait_idle();
+  uint32_t last = fifo_x();
+
+  bench.decoder_x.ready.clear_holds();
+  bench.finish_program(2, 60000);
+  if (!bench.stopped()) {
+    if (held != 63 || full != 64 || last != 64)
+      bench.fail("FIFO X held " + std::to_string(held) + ", " + std::to_string(full) + " and " + std::to_string(last) +
+                 " rounds, expected 63, 64 and 64");
+    if (waiting != 1 || started != 2)
+      bench.fail("EXPERIMENTS " + std::to_string(waiting) + " while B waits and " + std::to_string(started) +
+                 " after one beat left, expected 1 and 2");
+    if (bench.results().size() == 2) {
+      uint64_t a = bench.results()[0].word, b = bench.results()[1].word;
+      if (!seqreg::result_aborted(a) || seqreg::result_rounds(a) != 64 || !seqreg::result_aborted(b) ||
+          seqreg::result_rounds(b) != 1)
+        bench.fail("results carry " + std::to_string(seqreg::result_rounds(a)) + " and " +
+                   std::to_string(seqreg::result_rounds(b)) + " rounds, expected 64 and 1, both aborted");
+    }
+    const auto& rounds = bench.decoder_x.experiments();
+    if (rounds.size() < 2 || rounds[0].size() != 64 || rounds[1].size() != 1)
+      bench.fail("the X-check decoder did not receive 64 and 1 rounds");
+  }
+  return conclude(bench);
+}
+
+// ============================================================================
 // Time wrap
 // ============================================================================
 // The time reads TIME_RESET in the first cycle after reset and wraps at 2^48,
@@ -2257,6 +2340,7 @@ void register_tests() {
   add("start_stall", test_start_stall);
   add("sq02", test_sq02);
   add("sq05", test_sq05);
+  add("closing_room", test_closing_room);
   add("time_wrap", test_time_wrap,
       kWrap >= 3000 && kWrap <= 20000 ? "" : "its time must start 3,000 to 20,000 cycles before the wrap at 2^48");
 }
