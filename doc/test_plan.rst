@@ -564,6 +564,13 @@ round, and checks every port against the model.
      - the play presented in B stays until accepted with its data, every
        command not presented by B is discarded, ``m_cmd_tvalid`` low after
        the held play
+   * - ``closing_room``
+     - the X-check decoder stalled while experiment A fills FIFO X with 63
+       rounds and is aborted, a run of experiment B, one round taken by
+       the decoder, then B's abort while it waits for credit
+     - FIFO X at 63, 64 and 64 rounds, B's START waiting until a round
+       leaves (EXPERIMENTS 1, then 2), both results aborted with 64 and 1
+       rounds, and every round delivered once the decoder takes them
    * - ``time_wrap``
      - in the wrap build: 80 plays at consecutive cycles from 40 before
        the wrap, one stamp twice, then a START whose ``now + lead`` is past
