@@ -310,9 +310,8 @@ Build        Parameters                            Tests
 
 In the wrap build the time wraps 6,000 cycles after every reset, so every
 test program crosses the wrap. The ``RTL_BUILDS`` variable of the makefile
-names the builds that run on the RTL, and the others run against the model
-alone. It holds ``d17`` and ``d3`` until the RTL has the ``TIME_RESET``
-parameter.
+names the builds that run on the RTL (all three by default), and the
+others run against the model alone.
 
 The agents are a readout fabric, two decoder stand-ins, an APB master and a
 ready generator per output stream. The fabric answers each trigger after 200
@@ -442,7 +441,7 @@ round, and checks every port against the model.
        144 to 511 and data indexes 289 to 511 in an open slot
      - CNT_UNEXPECTED
    * - ``err_duplicate``
-     - a repeated beat in every readout
+     - a repeated beat in every readout, ahead of its last beat
      - CNT_DUPLICATE
    * - ``err_incomplete``
      - one result left out of half the readouts, both modes
@@ -565,6 +564,13 @@ round, and checks every port against the model.
      - the play presented in B stays until accepted with its data, every
        command not presented by B is discarded, ``m_cmd_tvalid`` low after
        the held play
+   * - ``closing_room``
+     - the X-check decoder stalled while experiment A fills FIFO X with 63
+       rounds and is aborted, a run of experiment B, one round taken by
+       the decoder, then B's abort while it waits for credit
+     - FIFO X at 63, 64 and 64 rounds, B's START waiting until a round
+       leaves (EXPERIMENTS 1, then 2), both results aborted with 64 and 1
+       rounds, and every round delivered once the decoder takes them
    * - ``time_wrap``
      - in the wrap build: 80 plays at consecutive cycles from 40 before
        the wrap, one stamp twice, then a START whose ``now + lead`` is past
@@ -615,26 +621,28 @@ it. The known failures are listed in the following table.
 ================ ==========================================================
 Test             Failure
 ================ ==========================================================
-``clear_race``   A CNT_CLEAR write in the cycle of a late command counts
-                 it, although section 5.1 of the Interface Specification
-                 says such an event is not counted. An ERRORS clear in
-                 that cycle clears LATE and ``irq`` for one cycle,
-                 although section 5.4 leaves the bit set. An ERRORS clear
-                 one cycle after the event leaves LATE set.
+``closing_room`` The START of experiment B executes while FIFO X has 64
+                 rounds reserved, the aborted experiment A's 63 rounds and
+                 its closing beat, although section 6 of the specification
+                 holds a START until at most 63 are reserved. B's first
+                 play goes out (``d17``, seed 7208264, cycle 11950).
 ================ ==========================================================
 
-The simulator build (``make -C dv/seq test-sim``, ``d17`` only) gives
-the same results at the tests' own seeds, with the same known failure
-at the same cycle.
+``clear_race`` left the list when the
+counter and ERRORS clears were aligned with the event rules of the
+Interface Specification, section 5.1 and 5.4, and ``sq02`` when the
+specification gave the rule for a trigger accepted after an abort.
 
-``status_edges`` has left the known failures. It and the tests that its
-fault failed at some seeds (``loop_nested``, ``end``, ``sr03``,
-``pslverr``, ``err_unexpected`` and ``err_duplicate``) pass at seeds 1 to
-10 in the ``d17`` build. ``start_stall``, ``sq02``, ``sq05``, ``first_cycle`` and
-``frame_words`` pass at those seeds in the ``d17`` and ``d3`` builds, and
-``time_wrap`` with them in the ``wrap`` build against the model alone
-(``make -C dv/seq test-seeds SEEDS="1 2 3 4 5 6 7 8 9 10"`` with those
-tests).
+The simulator build (``make -C dv/seq test-sim``, ``d17`` only) gives the
+same results at the tests' own seeds, 61 passed.
+
+At seeds 1 to 10 (``make -C dv/seq test-seeds
+SEEDS="1 2 3 4 5 6 7 8 9 10"``) 1,847 of 1,850 runs passed. The three
+failures were ``err_duplicate`` in the ``d3`` build at seeds 1, 6 and 9. There a readout has two beats, and the repeated beat came after the
+last one and met a closed slot, so it counted as unexpected. The fabric now
+places the repeated beat ahead of the readout's last beat, and
+``err_duplicate``, ``small_fields``, ``start_stall``, ``sq02``, ``sq05``
+and ``time_wrap`` pass at those seeds in every build that runs them.
 
 4.5 Not covered
 ---------------
@@ -649,7 +657,5 @@ The following are not covered by this testbench:
   1,023;
 - counter wrap at 32 bits;
 - ``D = 5``, which runs only by hand
-  (``make -C dv/seq test SMALL_D=5 RTL_BUILDS=d5 MODEL_BUILDS=``, 61
-  passed and ``clear_race`` known on the RTL);
-- the ``wrap`` build on the RTL, which runs against the model alone until
-  the RTL has the ``TIME_RESET`` parameter.
+  (``make -C dv/seq test SMALL_D=5 RTL_BUILDS=d5 MODEL_BUILDS=``, 62
+  passed on the RTL).
