@@ -191,7 +191,8 @@ is read in ``E``. The rules below give every execute cycle.
      less commands accepted or dropped before ``c``.
    - MEAS: no credit (section 6).
    - START: four experiments started and not yet joined into a result
-     (started before ``c``, less joins before ``c``).
+     (started before ``c``, less joins before ``c``), or more than 63 rounds
+     reserved in a FIFO (section 6).
    - BRANCH on a bit: the condition is not known in the table state of the
      end of cycle ``c - 2``, or ``c`` is earlier than three cycles after the
      last MEAS executed.
@@ -384,8 +385,11 @@ following:
   beat is accepted on ``m_syn`` and when a discarded syndrome slot is
   taken.
 
-One of the 64 FIFO entries is therefore held for a closing beat after an
-abort, and a decoder that stalls never causes a loss. While the core runs
+A START executes in cycle ``c`` only when, for each FIFO, the rounds
+reserved before ``c`` are at most 63. One of the 64 FIFO entries is
+therefore held for the closing beat of the open experiment, also when an
+earlier aborted experiment's closing beat still waits in the FIFO, and a
+decoder that stalls never causes a loss. While the core runs
 ahead of real time a credit stall costs nothing. The raw-logical entry of an
 experiment is held from its START (section 2.4), so a final MEAS always
 finds one.
