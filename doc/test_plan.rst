@@ -712,7 +712,8 @@ table with the tests and system cases that hit them.
      - ``c_seq_late``, ``c_seq_trigger_late``,
        ``c_seq_cmd_held_release``, ``c_seq_cmd_back_to_back``
    * - Queue full, slot and FIFO credit stalls, each round FIFO at its
-       credit limit, the START stall, slip, a tag lap
+       credit limit, the START stall on unjoined experiments and on
+       closing-beat room, slip, a tag lap
      - ``fifo_limit``, ``credit_fifo``, ``cplay_reset``,
        ``abort_states``, ``start_stall``, ``err_slip``, ``tag_lap``,
        ``sr02``; system ``fifo_full``
@@ -720,6 +721,7 @@ table with the tests and system cases that hit them.
        ``c_seq_stall_slot``, ``c_seq_stall_credit_x``,
        ``c_seq_stall_credit_z``, ``c_seq_fifo_x_credit_limit``,
        ``c_seq_fifo_z_credit_limit``, ``c_seq_stall_start``,
+       ``c_seq_stall_start_credit``,
        ``c_seq_slip``, ``c_seq_slip_round``, ``c_seq_tag_lap``
    * - Result beats back to back, unexpected (a whole beat too),
        duplicate, and rounds filled at the deadline

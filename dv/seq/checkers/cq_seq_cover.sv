@@ -112,6 +112,8 @@ module cq_seq_cover_core (
   c_seq_stall_credit_x : cover property (executing && kind_reg[K_MEAS] && credit_x);
   c_seq_stall_credit_z : cover property (executing && kind_reg[K_MEAS] && credit_z);
   c_seq_stall_start : cover property (executing && kind_reg[K_START] && !in_exp_reg && unjoined_reg >= 3'd4);
+  c_seq_stall_start_credit : cover property (executing && kind_reg[K_START] && !in_exp_reg &&
+                                             (reserved_x_reg > 7'd63 || reserved_z_reg > 7'd63));
   c_seq_slip : cover property (rst_n && slip_cycle);
   c_seq_tag_lap : cover property (done && kind_reg[K_MEAS] && tag_reg == 8'hff);
 
