@@ -761,7 +761,8 @@ table with the tests and system cases that hit them.
        queue, each result flag, a held result
      - ``err_order``, ``err_invalid``, ``frame_words``, ``result_stall``,
        ``err_incomplete``, ``abort``; system ``result_hold``
-     - ``c_seq_order``, ``c_seq_invalid_z``, ``c_seq_invalid_x``,
+     - ``c_seq_order_z``, ``c_seq_order_x``, ``c_seq_invalid_z``,
+       ``c_seq_invalid_x``,
        ``c_seq_summary_full_z``, ``c_seq_summary_full_x``,
        ``c_seq_result_held``, ``c_seq_result_valid``,
        ``c_seq_result_invalid``, ``c_seq_result_aborted``,

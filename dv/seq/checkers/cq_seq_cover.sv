@@ -201,7 +201,7 @@ module cq_seq_cover_top (
     input logic [ 3:0] ev_unexpected,
     input logic [ 3:0] ev_duplicate,
     input logic        ev_incomplete,
-    input logic        ev_order,
+    input logic [ 1:0] ev_order,
     input logic [ 1:0] ev_invalid,
     input logic        alloc_valid,
     input logic        alloc_slip,
@@ -286,7 +286,8 @@ module cq_seq_cover_top (
   // ==========================================================================
   // Frames and results
   // ==========================================================================
-  c_seq_order : cover property (rst_n && ev_order);
+  c_seq_order_z : cover property (rst_n && ev_order[0]);
+  c_seq_order_x : cover property (rst_n && ev_order[1]);
   c_seq_invalid_z : cover property (rst_n && ev_invalid[0]);
   c_seq_invalid_x : cover property (rst_n && ev_invalid[1]);
   c_seq_summary_full_z : cover property (rst_n && s_frame_z_tvalid && !s_frame_z_tready);
