@@ -346,6 +346,10 @@ def plan_report(block, covers):
     reasoned = sum(1 for name in points if covers.get(name, -1) == 0 and name in reasons)
     lines.append("")
     lines.append("plan cover points: %d of %d hit, %d not hit with a reason, %d failed" % (hit, len(points), reasoned, len(bad)))
+    mine = [name for name in covers if block_of_point(name) == block]
+    missed = sorted(name for name in mine if covers[name] == 0)
+    lines.append("cover properties of the %s's checkers: %d of %d hit%s" % (
+        block, len(mine) - len(missed), len(mine), ", missed " + " ".join(missed) if missed else ""))
     return lines, bad
 
 
