@@ -715,8 +715,8 @@ table with the tests and system cases that hit them.
        credit limit, the START stall on unjoined experiments and on
        closing-beat room, slip, a tag lap
      - ``fifo_limit``, ``credit_fifo``, ``cplay_reset``,
-       ``abort_states``, ``start_stall``, ``err_slip``, ``tag_lap``,
-       ``sr02``; system ``fifo_full``
+       ``abort_states``, ``start_stall``, ``closing_room``, ``err_slip``,
+       ``tag_lap``, ``sr02``; system ``fifo_full``
      - ``c_seq_stall_queue_full``, ``c_seq_queue_full``,
        ``c_seq_stall_slot``, ``c_seq_stall_credit_x``,
        ``c_seq_stall_credit_z``, ``c_seq_fifo_x_credit_limit``,
@@ -811,29 +811,30 @@ The measured figures are given in the following table.
      - Measured
      - Make target
    * - Lines of ``rtl/cq_seq_*.v`` and ``rtl/cq_sequencer.v``
-     - 1,021 of 1,021 (100.0%), with 9 lines left out by the 6 lines
+     - 1,017 of 1,017 (100.0%), with 9 lines left out by the 6 lines
        listed in ``dv/coverage/exclusions.tsv``
      - ``make coverage``
    * - Branches
      - 354 of 354 (100.0%)
      - ``make coverage``
    * - Cover points
-     - 92 of 94 hit, 2 not hit with their reasons
+     - 94 of 96 hit, 2 not hit with their reasons
      - ``make coverage``
    * - Runs
-     - 64 tests of this testbench and 17 system cases, every one passed
+     - 65 tests of this testbench and 17 system cases, every one passed
      - ``make coverage``
    * - Wall time
-     - 1,734 s (builds 1,549 s, runs 183 s), one build at a time with
+     - 1,660 s (builds 1,537 s, runs 121 s), one build at a time with
        three compile jobs and three runs at once, on a machine shared
        with other work
      - ``make coverage COVERAGE_BLOCKS=sequencer COVERAGE_BUILDS=1
        COVERAGE_BUILD_JOBS=3 COVERAGE_JOBS=3``
 
-The system testbench's build of two decoders at ``D = 17`` took 1,192 s of
-those builds. Its cases and the tests of this testbench reach every line
-and branch that is not excluded, and the stream and burst runs, measured
-apart on the same build, add none.
+The system testbench's build of two decoders at ``D = 17`` took 1,240 s of
+those builds and the sequencer testbench's 296 s. Their runs reach every
+line and branch that is not excluded. The stream and burst runs, measured
+apart on the build before the last RTL change, added no line, branch or
+cover point.
 
 4.6 Not covered
 ---------------

@@ -212,7 +212,7 @@ measured it.
 | Feed-forward: BRANCH on the decoded logical after n segments | the first command of the path 8 to 10 cycles after the deciding decoder's status beat, both bases | `make test` (`dv/system` `feed_forward`) |
 | 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +133.1 ps of setup slack at WC and +10.4 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+21.0 ps), and the worst path with an ideal clock has +24.0 ps, in the core's program-time add | `make pnr BLOCK=sequencer`, `make synth-seq` |
 | Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 86,794 cells, 13,171 registers, 20,150.5 um2; no divider or latch | `make synth-seq` |
-| 90% line and branch coverage | 100.0% of 1,021 lines and 100.0% of 354 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` (6 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`), from the sequencer's testbench and the system cases; 92 of the 94 sequencer cover points of the test plan hit, 2 not hit with their reasons | `make coverage` |
+| 90% line and branch coverage | 100.0% of 1,017 lines and 100.0% of 354 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` (6 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`), from the sequencer's testbench and the system cases; 94 of the 96 sequencer cover points of the test plan hit, 2 not hit with their reasons | `make coverage` |
 | Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 equivalent (m61, with its reason in the table) | `make mutants` |
 | Tests | the sequencer's testbench: 57 tests pass, 1 known failure (below); the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` |
 
