@@ -83,7 +83,7 @@ define require_macros
 endef
 
 .PHONY: ci tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal equiv coverage mutants elab synth clean help \
-        pnr pnr-unit gate gate-smoke gate-reset \
+        pnr pnr-unit gate gate-smoke gate-reset gate-seq-smoke gate-seq-reset \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7 lint-v2005-seq \
         $(SEQ_BUILDS:%=lint-verilator-%) $(SEQ_BUILDS:%=lint-slang-%) $(SEQ_BUILDS:%=elab-%) \
@@ -99,7 +99,7 @@ help:
 	@echo "make synth  synthesis at D=17 with four engines, ASAP7 slow corner"
 	@echo "make synth-seq  synthesis of the sequencer at D=17, ASAP7 slow corner"
 	@echo "make pnr    layout and equivalence of the stable units (UNIT=NAME for one)"
-	@echo "make gate   decoder netlist: smoke test and reset from unknown state"
+	@echo "make gate   decoder and sequencer netlists: one test each and reset from unknown state"
 	@echo "make formal    SymbiYosys proofs at D=3"
 	@echo "make equiv     equivalence of synthesized units with their RTL"
 	@echo "make coverage  line and branch coverage of the RTL"
@@ -522,10 +522,11 @@ pnr-unit:
 # ============================================================================
 # Gate level
 # ============================================================================
-# The synthesized decoder at D = 17 runs one top-level test bit-exact
-# against the model, and from unknown state must leave reset with every
-# control output known. The bound checkers are left out, because they
-# read signals inside the units that the netlist does not keep.
+# The synthesized decoder and sequencer at D = 17 each run one top-level
+# test bit-exact against their models, and from unknown state must leave
+# reset with every control output known. The bound checkers are left out,
+# because they read signals inside the units that the netlist does not
+# keep.
 GATE_DIR          := $(BUILD_DIR)/gate
 GATE_NETLIST      := $(SYNTH_DIR)/$(TOP).v
 GATE_CELLS        := $(GATE_DIR)/cells.v
@@ -540,7 +541,7 @@ GATE_CXX_FLAGS    := -std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/tb) -I$
 GATE_VFLAGS       := --cc --exe --build -Wno-fatal -x-assign unique --x-initial unique --build-jobs 2 \
                      -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 
-gate: gate-smoke gate-reset
+gate: gate-smoke gate-reset gate-seq-smoke gate-seq-reset
 
 $(GATE_NETLIST): $(GATE_RTL) $(ASAP7_LIST) $(SYNTH_SDC)
 	$(MAKE) --no-print-directory synth
@@ -575,6 +576,48 @@ gate-reset: $(GATE_NETLIST)
 	@grep -q '^PASS gate_reset' $(GATE_DIR)/reset/run.log \
 	  || { tail -n 20 $(GATE_DIR)/reset/run.log; echo "error: no pass line in the reset run"; exit 1; }
 	@grep '^PASS gate_reset' $(GATE_DIR)/reset/run.log
+
+# Sequencer netlist of make synth-seq, with the testbench of dv/seq. No
+# known failure is excused here.
+SEQ_GATE_NETLIST   := $(SEQ_SYNTH_DIR)/$(SEQ_TOP).v
+SEQ_GATE_RESET_TB  := pnr/tb_gate_reset_seq.sv
+SEQ_GATE_TEST      ?= noise_z_reset
+SEQ_GATE_RTL        = $(filter rtl/%,$(shell cat $(SEQ_ASAP7_LIST) 2>/dev/null)) $(wildcard rtl/*.vh)
+SEQ_GATE_TB_SRCS   := $(addprefix dv/seq/tb/,seq_agents.cpp seq_bench.cpp seq_devices.cpp seq_tests.cpp)
+SEQ_GATE_MODEL_SRCS = $(filter-out %_test.cpp %_main.cpp,$(wildcard dv/seq/model/*.cpp)) \
+                      $(addprefix dv/model/,cq_geometry.cpp cq_window.cpp cq_stream.cpp)
+SEQ_GATE_CXX_FLAGS := -std=c++17 -O2 -I$(abspath dv/seq/tb) -I$(abspath dv/seq/model) -I$(abspath dv/model) \
+                      -DCQ_SEQ_RTL
+
+$(SEQ_GATE_NETLIST): $(SEQ_GATE_RTL) $(SEQ_ASAP7_LIST) $(SEQ_SYNTH_SDC)
+	$(MAKE) --no-print-directory synth-seq
+
+gate-seq-smoke: $(SEQ_GATE_NETLIST) $(GATE_CELLS)
+	$(call require_tools,$(SIM))
+	$(call require_macros)
+	$(call require_files,$(GATE_MACRO_MODELS) $(SEQ_GATE_TB_SRCS) $(SEQ_GATE_MODEL_SRCS) dv/seq/summary.sh)
+	@rm -rf $(GATE_DIR)/seq_smoke; mkdir -p $(GATE_DIR)/seq_smoke
+	@echo "gate-level $(SEQ_GATE_TEST) test of $(SEQ_GATE_NETLIST), log in $(GATE_DIR)/seq_smoke"
+	@$(GATE_VERILATE) $(GATE_VFLAGS) --top-module $(SEQ_TOP) --Mdir $(GATE_DIR)/seq_smoke \
+	  -CFLAGS "$(SEQ_GATE_CXX_FLAGS)" $(SEQ_GATE_NETLIST) $(GATE_CELLS) $(GATE_MACRO_MODELS) \
+	  $(SEQ_GATE_TB_SRCS) $(SEQ_GATE_MODEL_SRCS) \
+	  > $(GATE_DIR)/seq_smoke/build.log 2>&1 || { tail -n 40 $(GATE_DIR)/seq_smoke/build.log; exit 1; }
+	@cd $(GATE_DIR)/seq_smoke && ./V$(SEQ_TOP) +verilator+rand+reset+2 +test=$(SEQ_GATE_TEST) \
+	  > run.log 2>&1; echo "exit $$?" >> run.log
+	@dv/seq/summary.sh /dev/null $(GATE_DIR)/seq_smoke/run.log
+
+gate-seq-reset: $(SEQ_GATE_NETLIST)
+	$(call require_tools,$(SIM))
+	$(call require_macros)
+	$(call require_files,$(SEQ_GATE_RESET_TB) $(GATE_KIT_CELLS) $(GATE_MACRO_MODELS))
+	@rm -rf $(GATE_DIR)/seq_reset; mkdir -p $(GATE_DIR)/seq_reset
+	@echo "gate-level sequencer reset from unknown state, log in $(GATE_DIR)/seq_reset/run.log"
+	@cd $(GATE_DIR)/seq_reset && $(call GATE_SIM,tb_gate_reset_seq) $(abspath $(SEQ_GATE_RESET_TB) $(SEQ_GATE_NETLIST)) \
+	  $(GATE_KIT_CELLS) $(abspath $(GATE_MACRO_MODELS)) > run.log 2>&1 \
+	  || { tail -n 20 run.log; echo "error: gate-level sequencer reset run failed"; exit 1; }
+	@grep -q '^PASS gate_reset_seq' $(GATE_DIR)/seq_reset/run.log \
+	  || { tail -n 20 $(GATE_DIR)/seq_reset/run.log; echo "error: no pass line in the sequencer reset run"; exit 1; }
+	@grep '^PASS gate_reset_seq' $(GATE_DIR)/seq_reset/run.log
 
 clean:
 	rm -rf $(BUILD_DIR)
