@@ -45,14 +45,14 @@ PNR_EQUIV_JOB = $(PYTHON) $(TOOLS_DIR)/equiv_job.py --top $(2) --inputs in \
 PNR_EQUIV = $(EQUIV_RUN) $(1)
 
 # ----------------------------------------------------------------------------
-# Gate-level runs of the decoder netlist
+# Gate-level runs of the decoder and sequencer netlists
 # ----------------------------------------------------------------------------
 # Cell models without delays, written from the slow corner Liberty files,
-# for the build of the C++ testbench. Clock gates get none, and the netlist
-# has none.
+# for the builds of the C++ testbenches. Clock gates get none, and the
+# netlists have none.
 GATE_MODELS   = $(SYNTH) models $(addprefix --lib ,$(ASAP7_WC_LIBS)) -o $(1)
 
-# The C++ testbench through the simulator's Verilator-compatible front end
+# The C++ testbenches through the simulator's Verilator-compatible front end
 GATE_VERILATE = $(SIM_VERILATE)
 
 # Four-state run from unknown values with the kit's cell models. Their
