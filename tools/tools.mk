@@ -56,6 +56,11 @@ EQUIV_RUN    ?= $(EQUIV) --config
 EQUIV_SCRIPT ?= $(TOOLS_DIR)/equiv.sh
 EQUIV_ENV    ?= SYNTH=$(SYNTH) EQUIV=$(EQUIV)
 
+# Mutant rows proved equivalent (dv/mutants/Makefile, targets equiv-ID):
+# the unit synthesized from the original and from the mutant copy, and
+# both netlists checked against each other and against the original RTL.
+MUTANT_EQUIV_SCRIPT ?= $(TOOLS_DIR)/mutant_equiv.sh
+
 # ----------------------------------------------------------------------------
 # Tool presence
 # ----------------------------------------------------------------------------
