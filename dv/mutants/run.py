@@ -7,7 +7,10 @@ copy, by a mismatch, the cycle watchdog, a bound assertion or a crash. A build
 error and a wall-clock time-out are no kill. The test column may name several
 runs joined by + (top_d5z_all+top_d5x_all); any one of them kills the row, each
 judged against its own baseline, and they run in table order. Sequencer rows
-(seq_d17_all) build through dv/seq/Makefile, the decoder's through dv/Makefile."""
+(seq_d17_all) build through dv/seq/Makefile, the decoder's through dv/Makefile.
+A row whose waiver column begins "equivalent, proved by make -C dv/mutants
+equiv-ID" runs that target in place of its test, and is equivalent only when
+the target exits 0."""
 
 import argparse
 import concurrent.futures
@@ -25,6 +28,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 DV_MAKEFILE = os.path.join(ROOT, "dv", "Makefile")
 SEQ_MAKEFILE = os.path.join(ROOT, "dv", "seq", "Makefile")
+MUTANTS_DIR = os.path.join(ROOT, "dv", "mutants")
 
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "waiver"]
 
@@ -47,6 +51,7 @@ RESULT_LINE = re.compile(r"^(PASS|FAIL) (\S+)")
 CLOSING_LINE = re.compile(r"^\d+ passed, \d+ failed$")
 REASON_LINE = re.compile(r"(error at cycle.*|watchdog.*|mismatch.*|%Error.*|Assertion failed.*)")
 SEQ_REASON_LINE = re.compile(r"^\s+(MISMATCH .*|\S+ seed \d+ cycle \d+: .*)")
+PROOF_TEXT = re.compile(r"^equivalent, proved by make -C dv/mutants (equiv-[\w-]+)\b")
 
 
 # ============================================================================
@@ -88,6 +93,14 @@ def split_test(name):
     if parts[0] == "seq" and parts[1] not in SEQ_CONFIGS:
         raise SystemExit("error: test %s: the sequencer builds as %s only" % (name, ", ".join(sorted(SEQ_CONFIGS))))
     return parts[0], parts[1], parts[2]
+
+
+def proof_of(row):
+    """The make target that proves the row equivalent, or None."""
+    match = PROOF_TEXT.match(row["waiver"])
+    if match and match.group(1) != "equiv-" + row["id"]:
+        raise SystemExit("error: row %s names the proof %s" % (row["id"], match.group(1)))
+    return match.group(1) if match else None
 
 
 def block_of(unit):
@@ -252,20 +265,18 @@ def mutate(row, run_flags, vflags, passing, args):
     result = dict(row)
     result.update(status="", detail="", seconds=0.0)
     copy_dir = os.path.join(WORK, row["id"])
-    prepare(copy_dir)
 
-    # Apply
-    path = os.path.join(copy_dir, row["file"])
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        result.update(status="line gone", detail="line %d is not the old text" % number)
+    # A proved row runs its proof, and its test is not built
+    target = proof_of(row)
+    if target:
+        status, detail = prove(target, args)
+        result.update(status=status, detail=detail)
         return finish(result, begin)
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
+
+    prepare(copy_dir)
+    if not apply(row, copy_dir):
+        result.update(status="line gone", detail="line %s is not the old text" % row["line"])
+        return finish(result, begin)
 
     # Build and run each test; the first that kills decides the row
     verdicts = []
@@ -288,6 +299,37 @@ def mutate(row, run_flags, vflags, passing, args):
     if not args.keep:
         shutil.rmtree(os.path.join(copy_dir, "dv"), ignore_errors=True)
     return finish(result, begin)
+
+
+def apply(row, copy_dir):
+    """Writes the row's new line into the copy; False when the old line is gone."""
+    path = os.path.join(copy_dir, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return False
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def prove(target, args):
+    """(status, detail) of a row's equivalence target: equivalent on exit 0 only."""
+    command = ["make", "--no-print-directory", "-C", MUTANTS_DIR, target]
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=args.build_timeout)
+    except subprocess.TimeoutExpired:
+        return "not proved", "make %s: time-out after %d s" % (target, args.build_timeout)
+    lines = [line.strip() for line in (result.stdout + result.stderr).splitlines() if line.strip()]
+    if result.returncode != 0:
+        causes = [line for line in lines if re.match(r"^(error:|FAIL |\S+\.sh: |(netlists|rtl): exit)", line)]
+        cause = causes[0] if causes else (lines[-1] if lines else "no output")
+        return "not proved", "make %s: exit %d, %s" % (target, result.returncode, cause[:160])
+    checks = [line for line in lines if re.match(r"^(netlists|rtl): exit 0,", line)]
+    return "equivalent", "make %s: %d checks exit 0" % (target, len(checks))
 
 
 def judge(copy_dir, name, run_flags, vflags, passing, args):
@@ -364,6 +406,7 @@ def report(results, passing, elapsed, out):
             )
         )
     survivors = [r for r in results if r["status"] != "killed"]
+    survivors.sort(key=lambda r: r["status"] == "equivalent")
     if survivors:
         lines.append("")
         lines.append("not killed:")
@@ -371,18 +414,24 @@ def report(results, passing, elapsed, out):
             lines.append("  %s %s:%s %s" % (result["id"], result["file"], result["line"], result["status"]))
             lines.append("    old: %s" % result["old"])
             lines.append("    new: %s" % result["new"])
-            if result["waiver"] not in ("", "-"):
+            if proof_of(result):
+                lines.append("    proof: %s" % result["waiver"])
+            elif result["waiver"] not in ("", "-"):
                 lines.append("    waiver: %s" % result["waiver"])
 
     killed = sum(1 for r in results if r["status"] == "killed")
+    equivalent = sum(1 for r in results if r["status"] == "equivalent")
     waived = sum(1 for r in results if r["status"] == "survived" and r["waiver"] not in ("", "-"))
     duds = sum(1 for r in results if r["status"] in ("does not build", "line gone"))
-    failed = len(results) - killed - waived - duds
+    failed = len(results) - killed - equivalent - waived - duds
     lines.append("")
     lines.append(
-        "%d killed, %d survived, %d waived, %d timed out, %d without baseline, %d do not build, %d lines gone, %.0f s"
+        "%d killed, %d proved equivalent, %d not proved, %d survived, %d waived, %d timed out, "
+        "%d without baseline, %d do not build, %d lines gone, %.0f s"
         % (
             killed,
+            equivalent,
+            sum(1 for r in results if r["status"] == "not proved"),
             sum(1 for r in results if r["status"] == "survived") - waived,
             waived,
             sum(1 for r in results if r["status"] == "timeout"),
@@ -394,7 +443,7 @@ def report(results, passing, elapsed, out):
     )
     if duds:
         lines.append("rows that do not build or whose line is gone must leave the table")
-    lines.append("%d passed, %d failed" % (killed, failed))
+    lines.append("%d passed, %d failed" % (killed + equivalent, failed))
     text = "\n".join(lines) + "\n"
     sys.stdout.write(text)
     with open(out, "w") as handle:
@@ -413,7 +462,20 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=900, help="wall-clock seconds of one build")
     parser.add_argument("--keep", action="store_true", help="keep the build folders of the mutants")
     parser.add_argument("--results", default=os.path.join(WORK, "results.txt"))
+    parser.add_argument("--apply-to", default="", help="write a copy of rtl/ with the row of --only applied, and stop")
     args = parser.parse_args()
+
+    if args.apply_to:
+        rows = [row for row in read_table(args.table) if row["id"] == args.only]
+        if len(rows) != 1:
+            print("error: --apply-to needs --only with one row id of the table")
+            return 1
+        prepare(os.path.abspath(args.apply_to))
+        if not apply(rows[0], os.path.abspath(args.apply_to)):
+            print("error: row %s: line %s of %s is not the old text" % (args.only, rows[0]["line"], rows[0]["file"]))
+            return 1
+        print("row %s applied to %s" % (args.only, os.path.join(args.apply_to, rows[0]["file"])))
+        return 0
 
     begin = time.time()
     for tool in ("make", "verilator"):
@@ -437,7 +499,7 @@ def main():
 
     # One build at a time per job, so each build compiles on one core. A kind
     # whose makefile is missing has no flags, and its rows have no baseline.
-    needed = {name for row in rows for name in tests_of(row)}
+    needed = {name for row in rows if not proof_of(row) for name in tests_of(row)}
     run_flags = {}
     full_vflags = {}
     vflags = {}
