@@ -131,7 +131,7 @@ it needs. It runs the first six targets of the following table.
 | `make synth-seq` | full-size synthesis of the sequencer for ASAP7 at the slow corner |
 | `make perf-seq-stream`, `make perf-seq-burst` | the sequencer with two decoders at `D = 17`: the stream and burst targets |
 | `make pnr` | layout of each unit at full size, with the report check and equivalence of the routed netlist (`UNIT=NAME` for one unit) |
-| `make gate` | the synthesized decoder: one top-level test bit-exact, and reset from unknown state |
+| `make gate` | the synthesized decoder and sequencer: one top-level test of each bit-exact, and reset from unknown state |
 | `make equiv` | equivalence of the synthesized reorder buffer and edge support with their RTL |
 
 Tests use fixed seeds. The decoder's top-level harness checks every
@@ -174,7 +174,7 @@ seeds. Each names the make target that measured it.
 | Gate level | the synthesized decoder passes the top-level `smoke` test bit-exact, and from unknown state every control output is known from the last reset cycle on | `make gate` |
 | 90% line and branch coverage | 99.1% of lines, 98.6% of branches (27 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`); 64 of the 65 cover points of the test plan hit, 1 not hit with its reason | `make coverage` |
 | Mutants | 30 mutants, 15 in control logic: 28 killed, 2 waived with reasons in the table | `make mutants` |
-| Sequencer mutants | 30 mutants, 15 in control logic: 27 killed, 3 not killed (m46, m56, m61, see the known issues) | `make mutants MUTANT_BLOCK=sequencer` |
+| Sequencer mutants | 30 mutants, 15 in control logic: 27 killed, 2 not killed (m46, m56, see the known issues), 1 proved equivalent (m61) | `make mutants MUTANT_BLOCK=sequencer` |
 | Formal proofs at D = 3 | union-find invariants of every fusion step (from any state that meets them), union by size with ties to the lower defect index, the slot release rules from any ring state and from reset, and the reorder ordering proved unbounded; dispatcher rules from reset bounded at 30 cycles and engine tables at 48 cycles; all 24 proofs and covers pass through both Yosys front ends, which reach the same cover points at the same steps | `make formal` |
 
 The layout figures of `make pnr` per unit are given in the next table.
@@ -209,7 +209,8 @@ measured it.
 | Feed-forward: BRANCH on the decoded logical after n segments | the first command of the path 8 to 10 cycles after the deciding decoder's status beat, both bases | `make test` (`dv/system` `feed_forward`) |
 | 400 MHz at the ASAP7 slow corner | synthesis at full size meets 2.5 ns by the layout estimate (+21.0 ps); the worst path with an ideal clock has +24.0 ps, in the core's program-time add; not laid out | `make synth-seq` |
 | Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 86,794 cells, 13,171 registers, 20,150.5 um2; no divider or latch | `make synth-seq` |
-| Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 equivalent (m61, with its reason in the table) | `make mutants` |
+| Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 proved equivalent (m61, at `D = 17` for both check types) | `make mutants`, `make -C dv/mutants equiv-m61` |
+| Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on | `make gate` |
 | Tests | the sequencer's testbench: 57 tests pass, 1 known failure (below); the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` |
 
 ## Known issues
@@ -233,9 +234,12 @@ or a step not yet built.
   checked beyond that budget. One extraction corner serves both timing
   corners, hold is repaired to a 10 ps margin with 20 ps of hold
   uncertainty, and no separate DRC or LVS deck is run on the GDS.
-- The gate-level run covers the synthesized netlist, not the routed ones,
-  with one top-level test (`smoke`) and the reset from unknown state
-  (`make gate`). The smoke build uses the synthesis tool's own cell models.
+- The gate-level run covers the synthesized netlists, not the routed ones,
+  with one top-level test of each block (`smoke` for the decoder,
+  `noise_z_reset` for the sequencer) and the reset from unknown state
+  (`make gate`). The test builds use the synthesis tool's own cell models
+  and start from random two-state values, and only the reset runs are
+  four-state. The sequencer's netlist is not proved equal to its RTL.
 - After the 5% burst, the first valid windows commit up to 48,488 cycles
   after their last needed round (`make perf-burst`). The 30,000-cycle
   figure is the requirements' target at 0.5%, where the 99th percentile is
@@ -275,9 +279,10 @@ or a step not yet built.
   program, and an abort with `m_cmd_tready` raised in the flush cycle),
   and neither test is in the testbench yet. m61 sets the parity bits outside the
   observable to one, and there are D(D - 1) of them, an even number, so
-  the logical value does not change. The equivalence checker found it
-  equal to the original at D = 17 for both check types, in a run that no
-  make target repeats. m61 is not waived in the table.
+  the logical value does not change. `make -C dv/mutants equiv-m61`
+  proves the parity unit with m61 equal to the original at `D = 17` for
+  both check types, and `make mutants` runs that proof for the row. It is
+  not proved at `D = 3` or 5.
 - One cover point of the test plan is not hit, with its reason in
   `dv/coverage/cover_reasons.tsv`: the internal-error reason, which cannot
   be caused from the ports.
