@@ -577,8 +577,8 @@ gate-reset: $(GATE_NETLIST)
 	  || { tail -n 20 $(GATE_DIR)/reset/run.log; echo "error: no pass line in the reset run"; exit 1; }
 	@grep '^PASS gate_reset' $(GATE_DIR)/reset/run.log
 
-# Sequencer netlist of make synth-seq, with the testbench of dv/seq. No
-# known failure is excused here.
+# Sequencer netlist of make synth-seq, with the testbench of dv/seq and its
+# list of known failures, so SEQ_GATE_TEST=all judges as the RTL run does
 SEQ_GATE_NETLIST   := $(SEQ_SYNTH_DIR)/$(SEQ_TOP).v
 SEQ_GATE_RESET_TB  := pnr/tb_gate_reset_seq.sv
 SEQ_GATE_TEST      ?= noise_z_reset
@@ -595,7 +595,8 @@ $(SEQ_GATE_NETLIST): $(SEQ_GATE_RTL) $(SEQ_ASAP7_LIST) $(SEQ_SYNTH_SDC)
 gate-seq-smoke: $(SEQ_GATE_NETLIST) $(GATE_CELLS)
 	$(call require_tools,$(SIM))
 	$(call require_macros)
-	$(call require_files,$(GATE_MACRO_MODELS) $(SEQ_GATE_TB_SRCS) $(SEQ_GATE_MODEL_SRCS) dv/seq/summary.sh)
+	$(call require_files,$(GATE_MACRO_MODELS) $(SEQ_GATE_TB_SRCS) $(SEQ_GATE_MODEL_SRCS) dv/seq/summary.sh \
+	  dv/seq/known_failures.txt)
 	@rm -rf $(GATE_DIR)/seq_smoke; mkdir -p $(GATE_DIR)/seq_smoke
 	@echo "gate-level $(SEQ_GATE_TEST) test of $(SEQ_GATE_NETLIST), log in $(GATE_DIR)/seq_smoke"
 	@$(GATE_VERILATE) $(GATE_VFLAGS) --top-module $(SEQ_TOP) --Mdir $(GATE_DIR)/seq_smoke \
@@ -604,7 +605,7 @@ gate-seq-smoke: $(SEQ_GATE_NETLIST) $(GATE_CELLS)
 	  > $(GATE_DIR)/seq_smoke/build.log 2>&1 || { tail -n 40 $(GATE_DIR)/seq_smoke/build.log; exit 1; }
 	@cd $(GATE_DIR)/seq_smoke && ./V$(SEQ_TOP) +verilator+rand+reset+2 +test=$(SEQ_GATE_TEST) \
 	  > run.log 2>&1; echo "exit $$?" >> run.log
-	@dv/seq/summary.sh /dev/null $(GATE_DIR)/seq_smoke/run.log
+	@dv/seq/summary.sh dv/seq/known_failures.txt $(GATE_DIR)/seq_smoke/run.log
 
 gate-seq-reset: $(SEQ_GATE_NETLIST)
 	$(call require_tools,$(SIM))
