@@ -37,7 +37,8 @@ EQUIV_WORK        := $(ROOT)/build/mutants/equiv
 
 EQUIV_UNIT_m61    := cq_seq_parity
 EQUIV_SOURCES_m61 := rtl/cq_seq_parity.v
-EQUIV_PARAMS_m61  := D=17,CHECK_TYPE=0 D=17,CHECK_TYPE=1 D=5,CHECK_TYPE=0 D=5,CHECK_TYPE=1 D=3,CHECK_TYPE=0 D=3,CHECK_TYPE=1
+EQUIV_PARAMS_m61  := D=17,CHECK_TYPE=0 D=17,CHECK_TYPE=1 D=5,CHECK_TYPE=0 D=5,CHECK_TYPE=1 \
+                     D=3,CHECK_TYPE=0 D=3,CHECK_TYPE=1
 
 .PHONY: $(EQUIV_ROWS:%=equiv-%)
 
