@@ -47,7 +47,11 @@ Z ancilla s   ``D² + (D² - 1) / 2 + s``        ``433 + s``
 =======
 
 The ports of ``cq_sequencer`` are listed in the following table. The
-parameter ``NUM_FEEDLINES`` (default 80) sets the number of feedlines.
+parameter ``NUM_FEEDLINES`` (default 80) sets the number of feedlines. The
+parameter ``TIME_RESET`` (48 bits, default 0) is the value of the time in the
+first cycle after reset. The product uses 0, and a test build sets a value
+near 2^48 to run programs across the wrap of the time. It selects no mode,
+and the block behaves the same for any value.
 
 ===================== ===== ========== ==========================================
 Port                  Dir   Width      Description
@@ -170,7 +174,7 @@ Offset Name             Type  Reset        Fields
 0x028  PROG_ERROR       RO    0            [9:0] address of the faulting
                                            instruction, [13:12] cause: 1
                                            illegal, 2 loop, 3 no final round
-0x02C  TIME_LO          RO    0            current time, bits 31:0; the read
+0x02C  TIME_LO          RO    TIME_RESET   current time, bits 31:0; the read
                                            latches bits 47:32 into TIME_HI
 0x030  TIME_HI          RO    0            [15:0] time bits 47:32 latched by
                                            the last TIME_LO read
@@ -213,8 +217,10 @@ Offset Name             Type  Reset        Fields
                                            of the last finished experiment of
                                            the Z-check decoder, word ``w``
                                            holds data qubits ``32w`` to
-                                           ``32w + 31``; words from
-                                           ceil(D² / 32) on read zero
+                                           ``32w + 31``; bits past data
+                                           qubit D² - 1 read zero, and so
+                                           do the words from ceil(D² / 32)
+                                           on
 0x128  SNAP_Z_EXP       RO    0            [15:0] its experiment number, [16]
                                            a snapshot has been taken
 0x140  SNAP_X           RO    0            10 words at 0x140 to 0x164, as
@@ -229,8 +235,10 @@ read in the next APB access sees it. A data write that increments
 the address does not update the read registers. MAP_RDATA reads zero while
 MAP_ADDR is ``NUM_FEEDLINES`` or more. Counters are 32
 bits and wrap. A counter event in the same cycle as a write to CNT_CLEAR is
-not counted. A counter, an ERRORS bit and ``irq`` follow their event within
-six cycles, so software and tests compare them once the block is idle.
+not counted, and the FIFO occupancy left by the transfers of that cycle does
+not enter PEAK_FIFO. A counter, an ERRORS bit and ``irq`` follow their event
+within six cycles, so software and tests compare them once the block is
+idle.
 
 5.2 Refused accesses
 --------------------
@@ -288,8 +296,10 @@ round completes only at the deadline.
 
 The sticky error bits are listed below. Each bit is set by its event and
 cleared by writing one to it. An event in the same cycle as the clearing
-write leaves the bit set. ``irq`` is high while any ERRORS bit is set
-together with its IRQ_ENABLE bit.
+write leaves the bit set. The events of that cycle reach the register up to
+four cycles later, so a cleared bit and ``irq`` fall up to four cycles after
+the write. ``irq`` is high while any ERRORS bit is set together with its
+IRQ_ENABLE bit.
 
 === ============== ===================================================
 Bit Name           Set by
@@ -343,9 +353,9 @@ The block has one clock domain and one reset. While ``rst_n`` is low,
 ``s_frame_x_tready``, ``s_frame_z_tready``, ``m_result_tvalid`` and
 ``s_apb_pready`` are low, and no transfer is taken on any port. Reset
 returns every unit to idle and every register to its reset value, clears
-the valid bit of every latest result and sets the time to zero. Only the
-program RAM and the map RAM keep their contents. In the first cycle after
-``rst_n`` rises the time reads 0, ``s_meas_tready`` and both
+the valid bit of every latest result and sets the time to ``TIME_RESET``.
+Only the program RAM and the map RAM keep their contents. In the first cycle
+after ``rst_n`` rises the time reads ``TIME_RESET``, ``s_meas_tready`` and both
 ``s_frame_*_tready`` are high, an APB access completes, and a result beat
 taken in that cycle is checked against the (empty) slot table.
 
