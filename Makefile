@@ -602,11 +602,11 @@ SEQ_GATE_NETLIST   := $(SEQ_SYNTH_DIR)/$(SEQ_TOP).v
 SEQ_GATE_RESET_TB  := pnr/tb_gate_reset_seq.sv
 SEQ_GATE_TEST      ?= noise_z_reset
 SEQ_GATE_RTL        = $(filter rtl/%,$(shell cat $(SEQ_ASAP7_LIST) 2>/dev/null)) $(wildcard rtl/*.vh)
-SEQ_GATE_TB_SRCS   := $(addprefix dv/seq/tb/,seq_agents.cpp seq_bench.cpp seq_devices.cpp seq_tests.cpp)
+SEQ_GATE_TB_SRCS    = $(sort $(wildcard dv/seq/tb/*.cpp))
 SEQ_GATE_MODEL_SRCS = $(filter-out %_test.cpp %_main.cpp,$(wildcard dv/seq/model/*.cpp)) \
                       $(addprefix dv/model/,cq_geometry.cpp cq_window.cpp cq_stream.cpp)
 SEQ_GATE_CXX_FLAGS := -std=c++17 -O2 -I$(abspath dv/seq/tb) -I$(abspath dv/seq/model) -I$(abspath dv/model) \
-                      -DCQ_SEQ_RTL
+                      -DCQ_SEQ_RTL -DCQ_D=17
 
 $(SEQ_GATE_NETLIST): $(SEQ_GATE_RTL) $(SEQ_ASAP7_LIST) $(SEQ_SYNTH_SDC)
 	$(MAKE) --no-print-directory synth-seq
