@@ -213,7 +213,7 @@ measured it.
 | 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +133.1 ps of setup slack at WC and +10.4 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+21.0 ps), and the worst path with an ideal clock has +24.0 ps, in the core's program-time add | `make pnr BLOCK=sequencer`, `make synth-seq` |
 | Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 86,794 cells, 13,171 registers, 20,150.5 um2; no divider or latch | `make synth-seq` |
 | Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 proved equivalent (m61, at `D = 3`, 5 and 17 for both check types) | `make mutants`, `make -C dv/mutants equiv-m61` |
-| Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on; all 61 tests of `dv/seq` pass on the netlist | `make gate`, `make gate-seq-smoke SEQ_GATE_TEST=all` |
+| Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on; all 62 tests of `dv/seq` pass on the netlist | `make gate`, `make gate-seq-smoke SEQ_GATE_TEST=all` |
 | Tests | the sequencer's testbench: 57 tests pass, 1 known failure (below); the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` |
 
 The layout figures of `make pnr BLOCK=sequencer` are given in the next
