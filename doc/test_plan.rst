@@ -616,22 +616,11 @@ branches, ``lat_round`` 22 rounds and ``lat_result`` 4 experiments.
 A test that fails for a shown fault of the RTL or of the specification
 stays in the suite and is listed in ``dv/seq/known_failures.txt`` with its
 reason. ``make -C dv/seq test`` reports it as known and does not fail on
-it. The known failures are listed in the following table.
-
-================ ==========================================================
-Test             Failure
-================ ==========================================================
-``closing_room`` The START of experiment B executes while FIFO X has 64
-                 rounds reserved, the aborted experiment A's 63 rounds and
-                 its closing beat, although section 6 of the specification
-                 holds a START until at most 63 are reserved. B's first
-                 play goes out (``d17``, seed 7208264, cycle 11950).
-================ ==========================================================
-
-``clear_race`` left the list when the
+it. No test is listed at present. ``clear_race`` left the list when the
 counter and ERRORS clears were aligned with the event rules of the
-Interface Specification, section 5.1 and 5.4, and ``sq02`` when the
-specification gave the rule for a trigger accepted after an abort.
+Interface Specification, section 5.1 and 5.4, ``sq02`` when the
+specification gave the rule for a trigger accepted after an abort, and
+``closing_room`` when the START waited for room for its closing beat.
 
 The simulator build (``make -C dv/seq test-sim``, ``d17`` only) gives the
 same results at the tests' own seeds, 61 passed.
