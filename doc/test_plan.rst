@@ -623,15 +623,15 @@ specification gave the rule for a trigger accepted after an abort, and
 ``closing_room`` when the START waited for room for its closing beat.
 
 The simulator build (``make -C dv/seq test-sim``, ``d17`` only) gives the
-same results at the tests' own seeds, 61 passed.
+same results at the tests' own seeds, 62 passed.
 
 At seeds 1 to 10 (``make -C dv/seq test-seeds
-SEEDS="1 2 3 4 5 6 7 8 9 10"``) 1,847 of 1,850 runs passed. The three
-failures were ``err_duplicate`` in the ``d3`` build at seeds 1, 6 and 9. There a readout has two beats, and the repeated beat came after the
-last one and met a closed slot, so it counted as unexpected. The fabric now
-places the repeated beat ahead of the readout's last beat, and
-``err_duplicate``, ``small_fields``, ``start_stall``, ``sq02``, ``sq05``
-and ``time_wrap`` pass at those seeds in every build that runs them.
+SEEDS="1 2 3 4 5 6 7 8 9 10"``) all 1,880 runs of the three builds pass.
+An earlier run of that target failed ``err_duplicate`` in the ``d3`` build
+at seeds 1, 6 and 9. There a readout has two beats, and the repeated beat
+came after the last one and met a closed slot, so it counted as
+unexpected. The fabric now places the repeated beat ahead of the
+readout's last beat.
 
 4.5 Not covered
 ---------------
