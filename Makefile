@@ -273,21 +273,55 @@ $(MACRO_STUBS): syn/liberty_stubs.py $(ASAP7_RAM_FILES)
 # ============================================================================
 # Tests
 # ============================================================================
-# Each suite ends with its own "N passed, N failed" line. The total adds
-# them up, and a suite that fails without a failed test counts as one.
+# Each suite ends with its own "N passed, N failed" line, and its log and
+# exit code go to build/test. The total adds them up. A suite without that
+# line, or that fails without a failed test, counts as one failure.
 TEST_SUITES := dv/model:model-test dv/perf:perf dv:test dv/seq/model:model-test dv/seq:test dv/system:test
 TEST_LOGS   := $(BUILD_DIR)/test
+suite_dir    = $(word 1,$(subst :, ,$(1)))
+suite_target = $(word 2,$(subst :, ,$(1)))
+suite_name   = $(subst /,_,$(call suite_dir,$(1)))
+TEST_NAMES  := $(foreach suite,$(TEST_SUITES),$(call suite_name,$(suite)))
+
+# One suite, whose own failure is left to the total
+define suite_rule
+suite-$(call suite_name,$(1)):
+	$$(call require_files,$(call suite_dir,$(1))/Makefile)
+	@mkdir -p $(TEST_LOGS); rm -f $(TEST_LOGS)/$(call suite_name,$(1)).status; start=$$$$(date +%s); \
+	$$(MAKE) --no-print-directory -C $(call suite_dir,$(1)) $(call suite_target,$(1)) 2>&1 \
+	  | tee $(TEST_LOGS)/$(call suite_name,$(1)).log; code=$$$${PIPESTATUS[0]}; \
+	echo "$$$$code $$$$(( $$$$(date +%s) - start ))" > $(TEST_LOGS)/$(call suite_name,$(1)).status
+endef
+$(foreach suite,$(TEST_SUITES),$(eval $(call suite_rule,$(suite))))
 
 test:
-	$(call require_files,dv/Makefile dv/perf/Makefile dv/model/Makefile dv/seq/Makefile dv/system/Makefile)
-	@mkdir -p $(TEST_LOGS); status=0; passed=0; failed=0; \
-	for suite in $(TEST_SUITES); do \
-	  dir=$${suite%%:*}; target=$${suite##*:}; log=$(TEST_LOGS)/$$(echo $$dir | tr / _).log; \
-	  $(MAKE) -C $$dir $$target 2>&1 | tee $$log; code=$${PIPESTATUS[0]}; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
-	  p=$$(echo "$$line" | awk '{print $$1 + 0}'); f=$$(echo "$$line" | awk '{print $$3 + 0}'); \
-	  if [ $$code -ne 0 ] && [ "$$f" -eq 0 ]; then f=1; echo "error: $$dir $$target failed"; fi; \
-	  [ $$code -eq 0 ] || status=1; passed=$$((passed + p)); failed=$$((failed + f)); \
+	@rm -rf $(TEST_LOGS)
+	@for name in $(TEST_NAMES); do $(MAKE) --no-print-directory suite-$$name; done
+	@$(MAKE) --no-print-directory test-total
+
+# Counts of one suite from its log and status file: sets p, f and code
+define suite_counts
+log=$(TEST_LOGS)/$$name.log; p=0; f=1; code=1; seconds=0; \
+if [ ! -f $(TEST_LOGS)/$$name.status ] || [ ! -f $$log ]; then \
+  echo "error: suite $$name did not run"; \
+else \
+  read code seconds < $(TEST_LOGS)/$$name.status; \
+  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+  p=$$(echo "$$line" | awk '{print $$1 + 0}'); f=$$(echo "$$line" | awk '{print $$3 + 0}'); \
+  if [ -z "$$line" ]; then \
+    f=$$((f + 1)); code=1; echo "error: suite $$name printed no 'N passed, N failed' line"; \
+  elif [ "$$code" -ne 0 ] && [ "$$f" -eq 0 ]; then \
+    f=1; echo "error: suite $$name exited $$code"; \
+  fi; \
+fi
+endef
+
+test-total:
+	@status=0; passed=0; failed=0; \
+	for name in $(TEST_NAMES); do \
+	  $(suite_counts); \
+	  printf "suite %-14s %5d passed %3d failed %6d s\n" $$name $$p $$f $$seconds; \
+	  [ "$$code" -eq 0 ] || status=1; passed=$$((passed + p)); failed=$$((failed + f)); \
 	done; \
 	echo "test: $$passed passed, $$failed failed"; \
 	exit $$status
