@@ -82,7 +82,8 @@ define require_macros
 	$(call require_files,$(ASAP7_MACRO_LIBS))
 endef
 
-.PHONY: ci tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal equiv coverage mutants elab synth clean help \
+.PHONY: ci test-total $(TEST_NAMES:%=suite-%) ci-step-lint ci-step-formal ci-step-coverage ci-step-mutants \
+        tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal equiv coverage mutants elab synth clean help \
         pnr pnr-unit gate gate-smoke gate-reset \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7 lint-v2005-seq \
@@ -104,20 +105,59 @@ help:
 	@echo "make equiv     equivalence of synthesized units with their RTL"
 	@echo "make coverage  line and branch coverage of the RTL"
 	@echo "make mutants   the mutant table against its tests"
-	@echo "make ci        lint, test, elab, formal, coverage and mutants"
+	@echo "make ci        lint, elab, formal, coverage, mutants and test side by side (CI_CORES=N)"
 
-# Lint and the synthesis lint run in parallel, then the tests with their
-# own parallel builds. Every part runs even when an earlier one fails.
-CI_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+# ============================================================================
+# CI
+# ============================================================================
+# The parts of make ci run side by side through .ci/steps.py, each as a
+# ci-step-NAME target with CI_STEP_JOBS jobs of its own. A step is written
+# as NAME:SHARE, its job count being SHARE eighths of the cores, and the
+# longest steps are listed first. Every step runs, any failed step fails
+# ci, and the test total is printed last.
+CI_CORES     ?= $(shell nproc 2>/dev/null || echo 2)
+CI_LOAD      ?= 1.5
+CI_DIR       := $(BUILD_DIR)/ci
+CI_STEP_JOBS ?= 1
+
+# Steps that hold one long run come first, then the mutants, which take the
+# most time in all. A test suite missing here gets a share of 2.
+CI_SHARES := test-dv_perf:2 test-dv_model:1 mutants:4 test-dv:3 test-dv_system:2 coverage:2 formal:2 \
+             lint:2 test-dv_seq:1 test-dv_seq_model:1
+CI_LISTED  = $(foreach step,$(CI_SHARES),$(word 1,$(subst :, ,$(step))))
+CI_STEPS   = $(CI_SHARES) $(addsuffix :2,$(filter-out $(CI_LISTED),$(TEST_NAMES:%=test-%)))
+
+# Compiler cache
+# The mutant builds compile the same testbench and Verilator runtime again
+# for every row, so ccache serves them from build/ccache where it is found.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE       ?= ccache
+export CCACHE_DIR     ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
 
 ci:
-	@status=0; \
-	$(MAKE) --no-print-directory -j$(CI_JOBS) --output-sync=target lint elab || status=1; \
-	$(MAKE) --no-print-directory formal || status=1; \
-	$(MAKE) --no-print-directory coverage || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
-	exit $$status
+	$(call require_files,.ci/steps.py)
+	@rm -rf $(CI_DIR) $(TEST_LOGS)
+	@$(PYTHON) .ci/steps.py --make "$(MAKE)" --cores $(CI_CORES) --load $(CI_LOAD) --log-dir $(CI_DIR) \
+	  --total test-total $(CI_STEPS)
+
+# Lint and the synthesis lint share the macro stubs, so they are one step.
+ci-step-lint:
+	$(MAKE) --no-print-directory -k -j$(CI_STEP_JOBS) --output-sync=target lint elab
+
+ci-step-formal:
+	$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_STEP_JOBS)
+
+ci-step-coverage:
+	$(MAKE) --no-print-directory coverage COVERAGE_JOBS=$(CI_STEP_JOBS)
+
+ci-step-mutants:
+	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_STEP_JOBS)
+
+ci-step-test-%:
+	@$(MAKE) --no-print-directory suite-$* JOBS=$(CI_STEP_JOBS); \
+	name=$*; $(suite_counts); exit $$code
 
 tools-check:
 	$(call require_tools,$(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(VERIBLE_LINT) $(IVERILOG) $(PYTHON) $(TEAM_TOOLS))
@@ -330,9 +370,11 @@ model-test:
 	$(call require_files,dv/model/Makefile)
 	$(MAKE) -C dv/model model-test
 
+FORMAL_JOBS ?= 3
+
 formal:
 	$(call require_files,formal/Makefile)
-	$(MAKE) -C formal -j3 formal
+	$(MAKE) -C formal -j$(FORMAL_JOBS) formal
 
 equiv:
 	$(call require_files,formal/Makefile)
