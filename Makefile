@@ -122,7 +122,7 @@ CI_STEP_JOBS ?= 1
 
 # Steps that hold one long run come first, then the mutants, which take the
 # most time in all. A test suite missing here gets a share of 2.
-CI_SHARES := test-dv_perf:2 test-dv_model:1 mutants:4 test-dv:3 test-dv_system:2 coverage:2 formal:2 \
+CI_SHARES := test-dv_perf:2 test-dv_model:1 mutants:4 test-dv:3 test-dv_system:2 coverage:3 formal:2 \
              lint:2 test-dv_seq:1 test-dv_seq_model:1
 CI_LISTED  = $(foreach step,$(CI_SHARES),$(word 1,$(subst :, ,$(step))))
 CI_STEPS   = $(CI_SHARES) $(addsuffix :2,$(filter-out $(CI_LISTED),$(TEST_NAMES:%=test-%)))
@@ -150,7 +150,7 @@ ci-step-formal:
 	$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_STEP_JOBS)
 
 ci-step-coverage:
-	$(MAKE) --no-print-directory coverage COVERAGE_JOBS=$(CI_STEP_JOBS)
+	$(MAKE) --no-print-directory coverage COVERAGE_JOBS=$(CI_STEP_JOBS) COVERAGE_BUILDS=$(CI_STEP_JOBS) COVERAGE_BUILD_JOBS=2
 
 ci-step-mutants:
 	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_STEP_JOBS)

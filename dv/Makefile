@@ -196,6 +196,28 @@ $(foreach t,$(TOP_TESTS),$(eval test-$(t): run-top_d17z_$(t)))
 test-smoke: run-top_d5z_smoke run-top_d5x_smoke
 
 # ----------------------------------------------------------------------------
+# Cycle budget
+# ----------------------------------------------------------------------------
+# The engine runs again with +window_counts, which prints the model's counts
+# and the cycles of every peeled window beside the engine checker's counts.
+BUDGET_RUNS := engine_d5z_all engine_d5z-m32_all engine_d17z_all engine_d17z_budget
+
+define budget_rule
+$(BUILD)/budget/$(1).log: $(call run_bin,$(1)) FORCE
+	@mkdir -p $(BUILD)/budget
+	@echo "run $(1) with window counts"
+	@cd $(BUILD)/budget && timeout 900 $(call run_bin,$(1)) $(RUN_FLAGS) +test=$(call run_test,$(1)) \
+	  $(call run_args,$(1)) +window_counts > $$@ 2>&1; echo "exit $$$$?" >> $$@
+endef
+
+$(foreach r,$(BUDGET_RUNS),$(eval $(call budget_rule,$(r))))
+
+.PHONY: engine-budget
+engine-budget: $(foreach r,$(BUDGET_RUNS),$(BUILD)/budget/$(r).log)
+	@$(DV_DIR)/summary.sh $^
+	@python3 $(DV_DIR)/engine/budget_report.py $^
+
+# ----------------------------------------------------------------------------
 # The simulator, through its Verilator-compatible front end
 # ----------------------------------------------------------------------------
 SIM_TEST ?= smoke

@@ -92,6 +92,7 @@ struct Options {
   bool seed_given = false;
   int windows = 0;
   int verbose = 0;
+  bool window_counts = false;
   long watchdog = 4000000;
   std::vector<std::string> args;
 };
@@ -429,6 +430,12 @@ bool EngineBench::run(double ready_probability) {
     double peel_cycles = static_cast<double>(peel_done - peel_start);
     double engine_budget = budget_of(kEngineBudget, job.expect.counts);
     double peel_budget = budget_of(kPeelerBudget, job.expect.counts);
+    if (options_.window_counts) {
+      const cq::WindowCounts& c = job.expect.counts;
+      std::printf("window counts: peel %zu seq %u defects %d rounds %d visits %d full %d nodes %d engine %.0f peeler %.0f\n",
+                  peel - 1, static_cast<unsigned>(job.seq), c.defects, c.growth_rounds, c.frontier_visits,
+                  c.newly_full, c.cluster_nodes, engine_cycles, peel_cycles);
+    }
     ++stats.peeled;
     stats.engine_cycles += engine_cycles;
     stats.peel_cycles += peel_cycles;
@@ -1086,6 +1093,11 @@ int main(int argc, char** argv) {
       options.watchdog = std::atol(body.c_str() + 9);
     } else if (body == "verbose") {
       options.verbose = 1;
+    } else if (body == "window_counts") {
+      // Model counts and cycles of every peeled window, beside the engine
+      // checker's own counts
+      options.window_counts = true;
+      options.args.push_back("+engine_budget");
     } else if (starts_with(body, "cases=")) {
       // The top-level case files have no meaning for the engine slice
     } else if (!starts_with(arg, "+") && !starts_with(arg, "-")) {
