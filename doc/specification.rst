@@ -916,17 +916,19 @@ at most the following number of cycles::
 
    4 * defects + 6 * frontier visits + 12 * newly full + 6 * growth rounds + 100
 
-The constants are measured maxima rounded up with a margin. The
-tightest fit of the engine tests at ``D = 5`` and ``D = 17`` (2,748
-windows of the runs ``engine_d5z_all``, ``engine_d5z-m32_all`` and
-``engine_d17z_all`` of ``dv/Makefile``) is 3, 5, 10, 4 and 66, and no window
-uses more than 81% of the bound above. The bound engine checker asserts
-the bound at every peel start, in the RTL's own counts of loaded defects,
-grow requests, newly full directions and scan rounds that found an odd
-root. In 134 of the ``D = 17`` windows the RTL made up to 25 more grow
-requests than the model counts visits, with the same results, so the
-checked bound is slightly looser there. A defect costs one load cycle and,
-walked as a one-node cluster in the first round, five more.
+The constants are measured maxima rounded up with a margin. The engine
+tests at ``D = 5`` and ``D = 17`` (the runs ``engine_d5z_all``,
+``engine_d5z-m32_all``, ``engine_d17z_all`` and ``engine_d17z_budget`` of
+``dv/Makefile``) send 2,957 windows, of which 2,679 reach the peeler. The
+coefficients 3, 5, 10 and 4 cover every peeled window with a fixed term of
+67, and no window uses more than 81% of the bound above. The bound engine
+checker asserts the bound at every peel start, in the RTL's own counts of
+loaded defects, grow requests, newly full directions and scan rounds that
+found an odd root. In 133 of the 850 peeled ``D = 17`` windows the RTL made
+up to 25 more grow requests than the model counts visits, with the same
+results, so the checked bound is slightly looser there. These figures are
+measured by ``make -C dv engine-budget``. A defect costs one load cycle
+and, walked as a one-node cluster in the first round, five more.
 
 The peeler's part runs from the peel start to ``done``, with the schedule
 of section 7.9, and takes at most the following number of cycles::
@@ -934,12 +936,12 @@ of section 7.9, and takes at most the following number of cycles::
    9 * cluster nodes + 2 * defects + 100
 
 The constants are measured maxima rounded up with a margin, and no window
-of the same 2,748 engine-test windows uses more than 80% of the bound. The
-bound peeler checker asserts it at every ``done``, with the nodes visited
-by the search as the cluster nodes, which is the model's count. The node
-term covers up to six scan reads and the visit write of a node in a dense
-cluster, and its state, toggle and update accesses in the walk. The defect
-term covers the visited tests and the root walks.
+of the same 2,679 peeled engine-test windows uses more than 79% of the
+bound. The bound peeler checker asserts it at every ``done``, with the
+nodes visited by the search as the cluster nodes, which is the model's
+count. The node term covers up to six scan reads and the visit write of a
+node in a dense cluster, and its state, toggle and update accesses in the
+walk. The defect term covers the visited tests and the root walks.
 
 The throughput and chain figures
 are claimed at ``Ws = Wt = 2``. The largest A_k plus B_(k-1) chain over a

@@ -248,9 +248,9 @@ or a step not yet built.
 - The cycle bounds of the Decoder Specification, section 9, taken at the
   maxima of its count table, add up to more than the 30,000-cycle chain
   budget, so the throughput claim rests on the measured run, not on the
-  bound. In 134 engine-test windows at `D = 17` the RTL made up to 25 more
-  grow requests than the model counts frontier visits, with the same
-  results.
+  bound. In 133 of the 850 peeled engine-test windows at `D = 17` the RTL
+  made up to 25 more grow requests than the model counts frontier visits,
+  with the same results (`make -C dv engine-budget`).
 - Three same-table paths are kept by reasoning: the peeler's walk update
   (toggle read data through a tag compare into that table's write data),
   the defect test's tag compare that holds back the next state-table read,
