@@ -34,8 +34,10 @@ PARAMS_d5_xcheck := D=5 CHECK_TYPE=1
 SEQ_TOP         := cq_sequencer
 SEQ_LIST        := rtl/cq_sequencer.f
 SEQ_ASAP7_LIST  := rtl/cq_sequencer_asap7.f
-SEQ_BUILDS      := seq_d17
+SEQ_BUILDS      := seq_d17 seq_d3 seq_d5
 PARAMS_seq_d17  := D=17
+PARAMS_seq_d3   := D=3
+PARAMS_seq_d5   := D=5
 
 # ----------------------------------------------------------------------------
 # Open lint tools
@@ -86,7 +88,7 @@ endef
         tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal equiv coverage mutants elab synth clean help \
         pnr pnr-unit gate gate-smoke gate-reset \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
-        lint-verilator-asap7 lint-slang-asap7 elab-asap7 lint-v2005-seq \
+        lint-verilator-asap7 lint-slang-asap7 elab-asap7 lint-v2005-seq $(SEQ_BUILDS:%=lint-v2005-%) \
         $(SEQ_BUILDS:%=lint-verilator-%) $(SEQ_BUILDS:%=lint-slang-%) $(SEQ_BUILDS:%=elab-%) \
         lint-verilator-seq_asap7 lint-slang-seq_asap7 elab-seq_asap7 synth-seq \
         perf-seq-stream perf-seq-burst
@@ -99,7 +101,7 @@ help:
 	@echo "make elab   synthesis lint: latches, loops, undriven and multiple drivers"
 	@echo "make synth  synthesis at D=17 with four engines, ASAP7 slow corner"
 	@echo "make synth-seq  synthesis of the sequencer at D=17, ASAP7 slow corner"
-	@echo "make pnr    layout and equivalence of the stable units (UNIT=NAME for one)"
+	@echo "make pnr    layout and equivalence of the decoder units (UNIT=NAME for one, BLOCK=sequencer)"
 	@echo "make gate   decoder netlist: smoke test and reset from unknown state"
 	@echo "make formal    SymbiYosys proofs at D=3"
 	@echo "make equiv     equivalence of synthesized units with their RTL"
@@ -166,7 +168,7 @@ tools-check:
 # ============================================================================
 # Lint
 # ============================================================================
-lint: lint-verilator lint-slang lint-format lint-verible lint-v2005 lint-v2005-seq
+lint: lint-verilator lint-slang lint-format lint-verible lint-v2005 $(SEQ_BUILDS:%=lint-v2005-%)
 
 # The RTL is Verilog-2005. Icarus in that mode refuses SystemVerilog while
 # it parses, so the small D = 3 build serves for all of them, because the
@@ -185,14 +187,16 @@ lint-verilator: $(BUILDS:%=lint-verilator-%) lint-verilator-asap7 \
 lint-slang: $(BUILDS:%=lint-slang-%) lint-slang-asap7 \
             $(SEQ_BUILDS:%=lint-slang-%) lint-slang-seq_asap7
 
-lint-v2005-seq:
+lint-v2005-seq: $(SEQ_BUILDS:%=lint-v2005-%)
+
+$(SEQ_BUILDS:%=lint-v2005-%): lint-v2005-%:
 	$(call require_tools,$(IVERILOG))
 	$(call require_files,$(SEQ_LIST))
 	@mkdir -p $(LINT_DIR)
-	@echo "verilog-2005 elaboration seq_d17 ($(PARAMS_seq_d17))"
-	@$(IVERILOG) -g2005 -o /dev/null -s $(SEQ_TOP) -I rtl $(addprefix -P$(SEQ_TOP).,$(PARAMS_seq_d17)) \
-	  $$(grep '^rtl/.*\.v$$' $(SEQ_LIST)) > $(LINT_DIR)/v2005_seq_d17.log 2>&1 \
-	  || { cat $(LINT_DIR)/v2005_seq_d17.log; exit 1; }
+	@echo "verilog-2005 elaboration $* ($(PARAMS_$*))"
+	@$(IVERILOG) -g2005 -o /dev/null -s $(SEQ_TOP) -I rtl $(addprefix -P$(SEQ_TOP).,$(PARAMS_$*)) \
+	  $$(grep '^rtl/.*\.v$$' $(SEQ_LIST)) > $(LINT_DIR)/v2005_$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/v2005_$*.log; exit 1; }
 
 $(SEQ_BUILDS:%=lint-verilator-%): lint-verilator-%:
 	$(call require_tools,$(VERILATOR))
@@ -511,16 +515,29 @@ synth-seq:
 # Each unit is synthesized on its own, laid out by the stock flow at the
 # slow corner with hold at the fast one, checked from the flow's reports
 # and proved equal to its RTL. UNIT=NAME lays out one unit, which need not
-# be in the list. Every run starts from an empty folder.
-PNR_DIR       := $(BUILD_DIR)/pnr
+# be in the list. Every run starts from an empty folder. BLOCK=sequencer
+# lays out the sequencer, which fits the flow whole, from the same config
+# and SDC.
+BLOCK         ?= decoder
 PNR_CONFIG    := pnr/config.mk
 PNR_SDC       := pnr/units.sdc
 PNR_CHECK     := pnr/check_layout.py
 PNR_PARAMS    := D=17
-PNR_UNITS     := cq_apb_regs cq_frame_out cq_commit_reorder cq_syn_ingest cq_defect_store \
-                 cq_dispatcher cq_cluster_engine
 PNR_CORES     ?= 2
 UNIT          ?=
+
+# Units and file list of each block
+PNR_UNITS_decoder   := cq_apb_regs cq_frame_out cq_commit_reorder cq_syn_ingest cq_defect_store \
+                       cq_dispatcher cq_cluster_engine
+PNR_LIST_decoder    := $(ASAP7_LIST)
+PNR_DIR_decoder     := $(BUILD_DIR)/pnr
+PNR_UNITS_sequencer := $(SEQ_TOP)
+PNR_LIST_sequencer  := $(SEQ_ASAP7_LIST)
+PNR_DIR_sequencer   := $(BUILD_DIR)/pnr_seq
+
+PNR_UNITS      = $(PNR_UNITS_$(BLOCK))
+PNR_LIST       = $(PNR_LIST_$(BLOCK))
+PNR_DIR        = $(PNR_DIR_$(BLOCK))
 PNR_RUN_UNITS  = $(or $(UNIT),$(PNR_UNITS))
 FLOW_MAKEFILE := $(FLOW_HOME)/Makefile
 
@@ -530,12 +547,13 @@ pnr_flow_dir    = $(call pnr_dir,$(1))/flow
 pnr_results_dir = $(call pnr_flow_dir,$(1))/results/asap7/$(1)/base
 
 pnr:
+	@test -n "$(PNR_UNITS)" || { echo "error: BLOCK=$(BLOCK) is neither decoder nor sequencer"; exit 1; }
 	$(call require_tools,$(SYNTH) $(PNR) $(EQUIV) $(PYTHON))
 	$(call require_macros)
-	$(call require_files,$(FLOW_MAKEFILE) $(PNR_CONFIG) $(PNR_SDC) $(PNR_CHECK))
+	$(call require_files,$(FLOW_MAKEFILE) $(PNR_CONFIG) $(PNR_SDC) $(PNR_CHECK) $(PNR_LIST))
 	@status=0; \
 	for unit in $(PNR_RUN_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	  $(MAKE) --no-print-directory pnr-unit BLOCK=$(BLOCK) UNIT=$$unit || status=1; \
 	done; \
 	echo; \
 	$(PYTHON) $(PNR_CHECK) --table $(foreach unit,$(PNR_RUN_UNITS),$(call pnr_dir,$(unit))/layout.json) \
@@ -546,11 +564,12 @@ pnr:
 # check does not stop the equivalence run, and status.txt records each.
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "error: pnr-unit needs UNIT=NAME"; exit 1; }
+	@test -n "$(PNR_LIST)" || { echo "error: BLOCK=$(BLOCK) is neither decoder nor sequencer"; exit 1; }
 	@dir=$(call pnr_dir,$(UNIT)); results=$(call pnr_results_dir,$(UNIT)); \
 	rm -rf $$dir; mkdir -p $$dir/synth $$results $$dir/equiv/in; \
 	start=$$(date +%s); status=0; \
 	echo "$(UNIT): synthesis ($(PNR_PARAMS)), log in $$dir/synth/synth.log"; \
-	$(call PNR_SYNTH,$$dir/synth,$(UNIT),$(ASAP7_LIST),$(PNR_PARAMS),$(PNR_SDC)) \
+	$(call PNR_SYNTH,$$dir/synth,$(UNIT),$(PNR_LIST),$(PNR_PARAMS),$(PNR_SDC)) \
 	  > $$dir/synth/synth.log 2>&1 \
 	  || { tail -n 20 $$dir/synth/synth.log; echo "error: $(UNIT): synthesis failed"; \
 	       echo "layout not-run" > $$dir/status.txt; exit 1; }; \
@@ -581,7 +600,7 @@ pnr-unit:
 	  echo "$(UNIT): equivalence of the routed netlist, log in $$dir/equiv/equiv.log"; \
 	  cp $$results/6_final.v $$dir/equiv/in/net.v; \
 	  cp -r $$dir/synth/stages $$dir/equiv/in/stages; \
-	  if $(call PNR_REF,$$dir/equiv/in,$(UNIT),$(ASAP7_LIST),$(PNR_PARAMS)) > $$dir/equiv/ref.log 2>&1 \
+	  if $(call PNR_REF,$$dir/equiv/in,$(UNIT),$(PNR_LIST),$(PNR_PARAMS)) > $$dir/equiv/ref.log 2>&1 \
 	     && $(call PNR_EQUIV_JOB,$$dir/equiv/job.yaml,$(UNIT),$$dir/equiv/in/findings.txt) \
 	     && ( cd $$dir/equiv && $(call PNR_EQUIV,job.yaml) > run.log 2>&1 ); then \
 	    equivalence=proved; \
