@@ -84,7 +84,8 @@ define require_macros
 	$(call require_files,$(ASAP7_MACRO_LIBS))
 endef
 
-.PHONY: ci tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal equiv coverage mutants elab synth clean help \
+.PHONY: ci test-total $(TEST_NAMES:%=suite-%) ci-step-lint ci-step-formal ci-step-coverage ci-step-mutants \
+        tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal equiv coverage mutants elab synth clean help \
         pnr pnr-unit gate gate-smoke gate-reset \
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7 lint-v2005-seq $(SEQ_BUILDS:%=lint-v2005-%) \
@@ -106,20 +107,59 @@ help:
 	@echo "make equiv     equivalence of synthesized units with their RTL"
 	@echo "make coverage  line and branch coverage of the RTL"
 	@echo "make mutants   the mutant table against its tests"
-	@echo "make ci        lint, test, elab, formal, coverage and mutants"
+	@echo "make ci        lint, elab, formal, coverage, mutants and test side by side (CI_CORES=N)"
 
-# Lint and the synthesis lint run in parallel, then the tests with their
-# own parallel builds. Every part runs even when an earlier one fails.
-CI_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+# ============================================================================
+# CI
+# ============================================================================
+# The parts of make ci run side by side through .ci/steps.py, each as a
+# ci-step-NAME target with CI_STEP_JOBS jobs of its own. A step is written
+# as NAME:SHARE, its job count being SHARE eighths of the cores, and the
+# longest steps are listed first. Every step runs, any failed step fails
+# ci, and the test total is printed last.
+CI_CORES     ?= $(shell nproc 2>/dev/null || echo 2)
+CI_LOAD      ?= 1.5
+CI_DIR       := $(BUILD_DIR)/ci
+CI_STEP_JOBS ?= 1
+
+# Steps that hold one long run come first, then the mutants, which take the
+# most time in all. A test suite missing here gets a share of 2.
+CI_SHARES := test-dv_perf:2 test-dv_model:1 mutants:4 test-dv:3 test-dv_system:2 coverage:3 formal:2 \
+             lint:2 test-dv_seq:1 test-dv_seq_model:1
+CI_LISTED  = $(foreach step,$(CI_SHARES),$(word 1,$(subst :, ,$(step))))
+CI_STEPS   = $(CI_SHARES) $(addsuffix :2,$(filter-out $(CI_LISTED),$(TEST_NAMES:%=test-%)))
+
+# Compiler cache
+# The mutant builds compile the same testbench and Verilator runtime again
+# for every row, so ccache serves them from build/ccache where it is found.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE       ?= ccache
+export CCACHE_DIR     ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
 
 ci:
-	@status=0; \
-	$(MAKE) --no-print-directory -j$(CI_JOBS) --output-sync=target lint elab || status=1; \
-	$(MAKE) --no-print-directory formal || status=1; \
-	$(MAKE) --no-print-directory coverage || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
-	exit $$status
+	$(call require_files,.ci/steps.py)
+	@rm -rf $(CI_DIR) $(TEST_LOGS)
+	@$(PYTHON) .ci/steps.py --make "$(MAKE)" --cores $(CI_CORES) --load $(CI_LOAD) --log-dir $(CI_DIR) \
+	  --total test-total $(CI_STEPS)
+
+# Lint and the synthesis lint share the macro stubs, so they are one step.
+ci-step-lint:
+	$(MAKE) --no-print-directory -k -j$(CI_STEP_JOBS) --output-sync=target lint elab
+
+ci-step-formal:
+	$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_STEP_JOBS)
+
+ci-step-coverage:
+	$(MAKE) --no-print-directory coverage COVERAGE_JOBS=$(CI_STEP_JOBS) COVERAGE_BUILDS=$(CI_STEP_JOBS) COVERAGE_BUILD_JOBS=2
+
+ci-step-mutants:
+	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_STEP_JOBS)
+
+ci-step-test-%:
+	@$(MAKE) --no-print-directory suite-$* JOBS=$(CI_STEP_JOBS); \
+	name=$*; $(suite_counts); exit $$code
 
 tools-check:
 	$(call require_tools,$(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(VERIBLE_LINT) $(IVERILOG) $(PYTHON) $(TEAM_TOOLS))
@@ -277,21 +317,55 @@ $(MACRO_STUBS): syn/liberty_stubs.py $(ASAP7_RAM_FILES)
 # ============================================================================
 # Tests
 # ============================================================================
-# Each suite ends with its own "N passed, N failed" line. The total adds
-# them up, and a suite that fails without a failed test counts as one.
+# Each suite ends with its own "N passed, N failed" line, and its log and
+# exit code go to build/test. The total adds them up. A suite without that
+# line, or that fails without a failed test, counts as one failure.
 TEST_SUITES := dv/model:model-test dv/perf:perf dv:test dv/seq/model:model-test dv/seq:test dv/system:test
 TEST_LOGS   := $(BUILD_DIR)/test
+suite_dir    = $(word 1,$(subst :, ,$(1)))
+suite_target = $(word 2,$(subst :, ,$(1)))
+suite_name   = $(subst /,_,$(call suite_dir,$(1)))
+TEST_NAMES  := $(foreach suite,$(TEST_SUITES),$(call suite_name,$(suite)))
+
+# One suite, whose own failure is left to the total
+define suite_rule
+suite-$(call suite_name,$(1)):
+	$$(call require_files,$(call suite_dir,$(1))/Makefile)
+	@mkdir -p $(TEST_LOGS); rm -f $(TEST_LOGS)/$(call suite_name,$(1)).status; start=$$$$(date +%s); \
+	$$(MAKE) --no-print-directory -C $(call suite_dir,$(1)) $(call suite_target,$(1)) 2>&1 \
+	  | tee $(TEST_LOGS)/$(call suite_name,$(1)).log; code=$$$${PIPESTATUS[0]}; \
+	echo "$$$$code $$$$(( $$$$(date +%s) - start ))" > $(TEST_LOGS)/$(call suite_name,$(1)).status
+endef
+$(foreach suite,$(TEST_SUITES),$(eval $(call suite_rule,$(suite))))
 
 test:
-	$(call require_files,dv/Makefile dv/perf/Makefile dv/model/Makefile dv/seq/Makefile dv/system/Makefile)
-	@mkdir -p $(TEST_LOGS); status=0; passed=0; failed=0; \
-	for suite in $(TEST_SUITES); do \
-	  dir=$${suite%%:*}; target=$${suite##*:}; log=$(TEST_LOGS)/$$(echo $$dir | tr / _).log; \
-	  $(MAKE) -C $$dir $$target 2>&1 | tee $$log; code=$${PIPESTATUS[0]}; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
-	  p=$$(echo "$$line" | awk '{print $$1 + 0}'); f=$$(echo "$$line" | awk '{print $$3 + 0}'); \
-	  if [ $$code -ne 0 ] && [ "$$f" -eq 0 ]; then f=1; echo "error: $$dir $$target failed"; fi; \
-	  [ $$code -eq 0 ] || status=1; passed=$$((passed + p)); failed=$$((failed + f)); \
+	@rm -rf $(TEST_LOGS)
+	@for name in $(TEST_NAMES); do $(MAKE) --no-print-directory suite-$$name; done
+	@$(MAKE) --no-print-directory test-total
+
+# Counts of one suite from its log and status file: sets p, f and code
+define suite_counts
+log=$(TEST_LOGS)/$$name.log; p=0; f=1; code=1; seconds=0; \
+if [ ! -f $(TEST_LOGS)/$$name.status ] || [ ! -f $$log ]; then \
+  echo "error: suite $$name did not run"; \
+else \
+  read code seconds < $(TEST_LOGS)/$$name.status; \
+  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+  p=$$(echo "$$line" | awk '{print $$1 + 0}'); f=$$(echo "$$line" | awk '{print $$3 + 0}'); \
+  if [ -z "$$line" ]; then \
+    f=$$((f + 1)); code=1; echo "error: suite $$name printed no 'N passed, N failed' line"; \
+  elif [ "$$code" -ne 0 ] && [ "$$f" -eq 0 ]; then \
+    f=1; echo "error: suite $$name exited $$code"; \
+  fi; \
+fi
+endef
+
+test-total:
+	@status=0; passed=0; failed=0; \
+	for name in $(TEST_NAMES); do \
+	  $(suite_counts); \
+	  printf "suite %-14s %5d passed %3d failed %6d s\n" $$name $$p $$f $$seconds; \
+	  [ "$$code" -eq 0 ] || status=1; passed=$$((passed + p)); failed=$$((failed + f)); \
 	done; \
 	echo "test: $$passed passed, $$failed failed"; \
 	exit $$status
@@ -300,9 +374,11 @@ model-test:
 	$(call require_files,dv/model/Makefile)
 	$(MAKE) -C dv/model model-test
 
+FORMAL_JOBS ?= 3
+
 formal:
 	$(call require_files,formal/Makefile)
-	$(MAKE) -C formal -j3 formal
+	$(MAKE) -C formal -j$(FORMAL_JOBS) formal
 
 equiv:
 	$(call require_files,formal/Makefile)
