@@ -177,7 +177,7 @@ seeds. Each names the make target that measured it.
 | Gate level | the synthesized decoder passes the top-level `smoke` test bit-exact, and from unknown state every control output is known from the last reset cycle on | `make gate` |
 | 90% line and branch coverage | 99.1% of lines, 98.6% of branches (27 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`); 64 of the 65 cover points of the test plan hit, 1 not hit with its reason | `make coverage` |
 | Mutants | 30 mutants, 15 in control logic: 28 killed, 2 waived with reasons in the table | `make mutants` |
-| Sequencer mutants | 30 mutants, 15 in control logic: 27 killed, 3 not killed (m46, m56, m61, see the known issues) | `make mutants MUTANT_BLOCK=sequencer` |
+| Sequencer mutants | 30 mutants, 15 in control logic: 29 killed, 1 waived as equivalent (m61, with its reason in the table, see the known issues) | `make mutants MUTANT_BLOCK=sequencer` |
 | Formal proofs at D = 3 | union-find invariants of every fusion step (from any state that meets them), union by size with ties to the lower defect index, the slot release rules from any ring state and from reset, and the reorder ordering proved unbounded; dispatcher rules from reset bounded at 30 cycles and engine tables at 48 cycles; all 24 proofs and covers pass through both Yosys front ends, which reach the same cover points at the same steps | `make formal` |
 
 The layout figures of `make pnr` per unit are given in the next table.
@@ -212,7 +212,7 @@ measured it.
 | Feed-forward: BRANCH on the decoded logical after n segments | the first command of the path 8 to 10 cycles after the deciding decoder's status beat, both bases | `make test` (`dv/system` `feed_forward`) |
 | 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +133.1 ps of setup slack at WC and +10.4 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+21.0 ps), and the worst path with an ideal clock has +24.0 ps, in the core's program-time add | `make pnr BLOCK=sequencer`, `make synth-seq` |
 | Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 86,794 cells, 13,171 registers, 20,150.5 um2; no divider or latch | `make synth-seq` |
-| Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 equivalent (m61, with its reason in the table) | `make mutants` |
+| Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 waived as equivalent (m61, with its reason in the table) | `make mutants MUTANT_BLOCK=sequencer` |
 | Tests | the sequencer's testbench: 57 tests pass, 1 known failure (below); the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` |
 
 The layout figures of `make pnr BLOCK=sequencer` are given in the next
@@ -288,18 +288,12 @@ or a step not yet built.
   past 30 cycles only in simulation. Tags are proved only to the bounded
   depth of the engine proof.
 - Mutants m30 and m32 are waived by reasoning, not proved equivalent.
-- Three sequencer mutants are not killed by the sequencer tests, so
-  `make mutants` fails until they have tests or waivers. m46 sets the slip
-  flag after a reset of one cycle when the last command time is already
-  past, and m56 presents an accepted command again when an abort's flush
-  falls in the cycle that takes it. Each was killed by a trial test in a
-  scratch copy of the testbench (a one-cycle reset after a finished
-  program, and an abort with `m_cmd_tready` raised in the flush cycle),
-  and neither test is in the testbench yet. m61 sets the parity bits outside the
-  observable to one, and there are D(D - 1) of them, an even number, so
-  the logical value does not change. The equivalence checker found it
-  equal to the original at D = 17 for both check types, in a run that no
-  make target repeats. m61 is not waived in the table.
+- Sequencer mutant m61 is not killed by the sequencer tests. It sets the
+  parity bits outside the observable to one, and there are D(D - 1) of
+  them, an even number, so the logical value does not change. The
+  equivalence checker found it equal to the original at `D = 17` for both
+  check types, in a run that no make target repeats, and the table waives
+  it with that reason.
 - One cover point of the test plan is not hit, with its reason in
   `dv/coverage/cover_reasons.tsv`: the internal-error reason, which cannot
   be caused from the ports.
