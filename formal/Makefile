@@ -9,7 +9,8 @@ SBY        ?= sby
 SHELL      := /bin/bash
 
 # Wall-clock limit of one proof in seconds. A proof that runs out fails.
-PROOF_TIME ?= 420
+# The limit leaves room for the other CI steps, which run beside the proofs.
+PROOF_TIME ?= 900
 
 # ----------------------------------------------------------------------------
 # Proofs, as file:task

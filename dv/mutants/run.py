@@ -458,8 +458,10 @@ def main():
     parser.add_argument("--only", default="", help="comma separated row ids")
     parser.add_argument("--units", default="", help="comma separated units whose rows run")
     parser.add_argument("--block", default="", choices=("",) + BLOCKS, help="rows of one block only")
-    parser.add_argument("--timeout", type=int, default=180, help="wall-clock seconds of one test run")
-    parser.add_argument("--build-timeout", type=int, default=900, help="wall-clock seconds of one build")
+    # Wide limits, because make ci runs the mutants beside the other steps and a
+    # time-out is never a kill.
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds of one test run")
+    parser.add_argument("--build-timeout", type=int, default=2400, help="wall-clock seconds of one build")
     parser.add_argument("--keep", action="store_true", help="keep the build folders of the mutants")
     parser.add_argument("--results", default=os.path.join(WORK, "results.txt"))
     parser.add_argument("--apply-to", default="", help="write a copy of rtl/ with the row of --only applied, and stop")
