@@ -3,7 +3,8 @@
 // ============================================================================
 
 module cq_seq_timed_queue #(
-    parameter integer D = 17
+    parameter integer D           = 17,
+    parameter integer QUEUE_DEPTH = 64
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
@@ -41,7 +42,6 @@ module cq_seq_timed_queue #(
   /* verilator lint_on UNUSEDPARAM */
 
   // verilog_format: off
-  localparam integer QUEUE_DEPTH   = 64;
   localparam integer ADDR_W        = $clog2(QUEUE_DEPTH);
   localparam integer COUNT_W       = ADDR_W + 1;
   localparam integer SLOTS         = 4;
