@@ -23,7 +23,8 @@ TASKS  := dispatcher:bmc dispatcher:cover \
           union:prove union:cover \
           slots:prove slots:cover \
           slots_reset:prove slots_reset:cover \
-          reorder:prove reorder:cover
+          reorder:prove reorder:cover \
+          queue:prove queue:time queue:cover
 PROOFS := $(foreach t,$(TASKS),$(t) $(word 1,$(subst :, ,$(t))):slang_$(word 2,$(subst :, ,$(t))))
 
 # Known failures run and are reported, and neither pass nor fail the

@@ -199,6 +199,10 @@ module cq_seq_timed_queue_checker #(
         "command released or dropped in %0d, expected %0d", $sampled(now), $sampled(release_cycle)
     );
 
+  a_release_not_early :
+  assert property (released || drop |-> !time_before(now, head.stamp))
+  else $error("command released or dropped before its timestamp");
+
   a_no_early_wait :
   assert property (!released && !drop && !shown_waiting && !flush && pending.size() > 0 |->
                    release_ahead)
@@ -227,6 +231,10 @@ module cq_seq_timed_queue_checker #(
   a_flush_drops_nothing :
   assert property (flush |-> !drop)
   else $error("drop counted in the flush cycle");
+
+  a_flush_leaves_shown :
+  assert property (flush |=> int'(count) == int'(shown_waiting))
+  else $error("queue holds more than the presented command after flush");
 
   a_flush_empties :
   assert property (flush |=> count <= 7'd1)
