@@ -10,6 +10,7 @@ bind cq_seq_collect cq_seq_collect_checker #(
     .rst_n          (rst_n),
     .s_meas_tvalid  (s_meas_tvalid),
     .s_meas_tready  (s_meas_tready),
+    .s_meas_tdata   (s_meas_tdata),
     .map_we         (map_we),
     .map_re         (map_re),
     .map_addr       (map_addr),
@@ -36,6 +37,8 @@ bind cq_seq_collect cq_seq_collect_checker #(
     .form_slot_entry(form_slot_entry_reg),
     .form_slot      (form_slot_reg),
     .close_pending  (close_pending_reg),
+    .slot_write     (s2_accept),
+    .slot_write_slot(s2_slot_reg),
     .table_wr_valid (s3_accept_reg),
     .table_wr_qid   (s3_qid_reg)
 );

@@ -11,6 +11,7 @@ module cq_seq_collect_checker #(
     // result beats
     input logic                                         s_meas_tvalid,
     input logic                                         s_meas_tready,
+    input logic [                                 31:0] s_meas_tdata,
     // map window
     input logic                                         map_we,
     input logic                                         map_re,
@@ -42,6 +43,9 @@ module cq_seq_collect_checker #(
     input logic                                         form_slot_entry,
     input logic [                                  1:0] form_slot,
     input logic                                         close_pending,
+    // results written into a slot, two cycles after their beat
+    input logic [                                  7:0] slot_write,
+    input logic [                                  1:0] slot_write_slot,
     // latest-result writes
     input logic [                                  7:0] table_wr_valid,
     input logic [8 * $clog2(D * D + (D * D - 1)) - 1:0] table_wr_qid
@@ -208,6 +212,25 @@ module cq_seq_collect_checker #(
   a_syndrome_no_data :
   assert property (form_valid && form_kind == FORM_SYNDROME |-> !form_arrived[SEQ_DATA-1])
   else $error("syndrome entry holds bit 288");
+
+  // ==========================================================================
+  // Results into slots
+  // ==========================================================================
+  // A beat accepted in t writes its results into a slot at the end of t + 2,
+  // and only into the slot holding the beat's own tag.
+
+  logic [SEQ_TAG_W-1:0] beat_tag_q1;
+  logic [SEQ_TAG_W-1:0] beat_tag_q2;
+
+  always_ff @(posedge clk) begin
+    beat_tag_q1 <= s_meas_tdata[MEAS_TAG_LSB+:SEQ_TAG_W];
+    beat_tag_q2 <= beat_tag_q1;
+  end
+
+  a_result_own_tag :
+  assert property (slot_write != '0 |-> slot_valid[slot_write_slot] &&
+                   slot_tags[slot_write_slot*SEQ_TAG_W+:SEQ_TAG_W] == beat_tag_q2)
+  else $error("result written into the slot of another tag");
 
   // ==========================================================================
   // Counts and latest-result writes

@@ -196,6 +196,50 @@ module cq_seq_frame_checker #(
     m_result_tdata[RES_EXP_LSB+:SEQ_EXP_W] == (result_seen_q ? result_exp_q + 1'b1 : '0));
 
   // ==========================================================================
+  // Results with their own summaries
+  // ==========================================================================
+  // Each stream's flip parity of an experiment is kept from its segments,
+  // and the results leave in the order the experiments ended on each stream.
+
+  logic flips_z[$];
+  logic flips_x[$];
+  logic parity_z;
+  logic parity_x;
+  logic status_z;
+  logic status_x;
+
+  assign status_z = s_frame_z_tvalid && s_frame_z_tready && s_frame_z_tlast;
+  assign status_x = s_frame_x_tvalid && s_frame_x_tready && s_frame_x_tlast;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flips_z.delete();
+      flips_x.delete();
+      parity_z <= 1'b0;
+      parity_x <= 1'b0;
+    end else begin
+      if (m_result_tvalid && m_result_tready) begin
+        if (flips_z.size() > 0) void'(flips_z.pop_front());
+        if (flips_x.size() > 0) void'(flips_x.pop_front());
+      end
+      if (status_z) begin
+        parity_z <= s_frame_z_tdata[FST_LAST] ? 1'b0 : parity_z ^ s_frame_z_tdata[FST_FLIP];
+        if (s_frame_z_tdata[FST_LAST]) flips_z.push_back(parity_z ^ s_frame_z_tdata[FST_FLIP]);
+      end
+      if (status_x) begin
+        parity_x <= s_frame_x_tdata[FST_LAST] ? 1'b0 : parity_x ^ s_frame_x_tdata[FST_FLIP];
+        if (s_frame_x_tdata[FST_LAST]) flips_x.push_back(parity_x ^ s_frame_x_tdata[FST_FLIP]);
+      end
+    end
+  end
+
+  a_result_own_summary :
+  assert property (m_result_tvalid |-> flips_z.size() > 0 && flips_x.size() > 0 &&
+                   m_result_tdata[RES_FLIP_Z] == flips_z[0] &&
+                   m_result_tdata[RES_FLIP_X] == flips_x[0])
+  else $error("result joined with the summary of another experiment");
+
+  // ==========================================================================
   // Logical query
   // ==========================================================================
 
