@@ -14,8 +14,9 @@ PROOF_TIME ?= 420
 # ----------------------------------------------------------------------------
 # Proofs, as file:task
 # ----------------------------------------------------------------------------
-# prove tasks are unbounded, bmc tasks are bounded at the depth in the .sby,
-# and cover tasks show that the harness reaches the behaviour it constrains.
+# Tasks in prove mode are unbounded, tasks in bmc mode are bounded at the
+# depth in the .sby, and cover tasks show that the harness reaches the
+# behaviour it constrains.
 # Each task runs once with the Verilog front end of Yosys and once, as
 # slang_TASK, with its slang front end.
 TASKS  := dispatcher:bmc dispatcher:cover \
@@ -24,7 +25,8 @@ TASKS  := dispatcher:bmc dispatcher:cover \
           slots:prove slots:cover \
           slots_reset:prove slots_reset:cover \
           reorder:prove reorder:cover \
-          queue:prove queue:time queue:cover
+          queue:prove queue:time queue:cover \
+          frame:prove frame:cover
 PROOFS := $(foreach t,$(TASKS),$(t) $(word 1,$(subst :, ,$(t))):slang_$(word 2,$(subst :, ,$(t))))
 
 # Known failures run and are reported, and neither pass nor fail the
