@@ -26,6 +26,7 @@ TASKS  := dispatcher:bmc dispatcher:cover \
           slots_reset:prove slots_reset:cover \
           reorder:prove reorder:cover \
           queue:prove queue:time queue:cover \
+          collect:bmc collect:cover \
           frame:prove frame:cover
 PROOFS := $(foreach t,$(TASKS),$(t) $(word 1,$(subst :, ,$(t))):slang_$(word 2,$(subst :, ,$(t))))
 
