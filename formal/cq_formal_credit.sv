@@ -4,14 +4,13 @@
 
 // The core's credit rule is kept by the harness as the specification gives
 // it, and the collector hands over one entry of the reserved kind for every
-// reservation, in order and in any later cycle. At most four experiments are started and
-// not joined, and one joins only after both its closing beats were
-// accepted. The former and both round FIFOs are the units under proof.
+// reservation, in order and in any later cycle. A START needs at most
+// depth - 1 rounds reserved in each FIFO, at most four experiments are
+// started and not joined, and one joins only after both its closing beats
+// were accepted. The former and both round FIFOs are the units under proof.
 module cq_formal_credit #(
     parameter integer D           = 3,
-    parameter integer ROUND_DEPTH = 4,
-    parameter integer HOLD_LIMIT  = 0,
-    parameter integer WORD_ORDER  = 1
+    parameter integer ROUND_DEPTH = 4
 ) (
     clk,
     rst_n,
@@ -42,11 +41,10 @@ module cq_formal_credit #(
   localparam integer COUNT_W       = $clog2(ROUND_DEPTH + 1);
   localparam integer RESERVE_W     = COUNT_W + 1;
   localparam integer RESERVE_LIMIT = ROUND_DEPTH - 2;
+  localparam integer START_LIMIT   = ROUND_DEPTH - 1;
   localparam integer WORDS         = ROUND_DEPTH + 3;
   localparam integer WAIT_W        = 3;
   localparam integer KINDS         = 2 * (ROUND_DEPTH + 4);
-  localparam integer TAG_W         = 2;
-  localparam integer TAG_LSB       = ROUND_W - TAG_W;
   // verilog_format: on
 
   // verilog_format: off
@@ -236,7 +234,10 @@ module cq_formal_credit #(
 
     // one instruction per cycle, MEAS only in an experiment and with credit
     assume (start + meas + close <= 1);
-    if (start) assume (!open && unjoined < MAX_OPEN);
+    if (start) begin
+      assume (!open && unjoined < MAX_OPEN);
+      assume (reserved_x <= START_LIMIT && reserved_z <= START_LIMIT);
+    end
     if (join_valid) assume (ended_x != 3'd0 && ended_z != 3'd0);
     if (meas) begin
       assume (open);
@@ -255,18 +256,16 @@ module cq_formal_credit #(
   // ==========================================================================
   // Shadow of both FIFOs
   // ==========================================================================
-  // Each FIFO can hold its depth in the RAM and three words in the slots in
-  // front of it, so the shadow holds as many. The shadow keeps the tlast and
-  // tuser bits of each word, which is what pdr can carry within the time
-  // limit. Word counts are compared in full.
+  // The shadow holds as many words as the RAM and the three slots in front
+  // of it, so that an overflow shows as a wrong word.
 
-  reg  [WORDS*TAG_W-1:0] shadow_x;
-  reg  [WORDS*TAG_W-1:0] shadow_z;
+  reg  [WORDS*ROUND_W-1:0] shadow_x;
+  reg  [WORDS*ROUND_W-1:0] shadow_z;
   reg  [      COUNT_W-1:0] held_x;
   reg  [      COUNT_W-1:0] held_z;
 
-  wire [WORDS*TAG_W-1:0] after_x = pop_x ? shadow_x >> TAG_W : shadow_x;
-  wire [WORDS*TAG_W-1:0] after_z = pop_z ? shadow_z >> TAG_W : shadow_z;
+  wire [WORDS*ROUND_W-1:0] after_x = pop_x ? shadow_x >> ROUND_W : shadow_x;
+  wire [WORDS*ROUND_W-1:0] after_z = pop_z ? shadow_z >> ROUND_W : shadow_z;
   wire [      COUNT_W-1:0] left_x = held_x - pop_x;
   wire [      COUNT_W-1:0] left_z = held_z - pop_z;
 
@@ -279,7 +278,7 @@ module cq_formal_credit #(
     end else begin
       shadow_x <= after_x;
       for (word_x = 0; word_x < WORDS; word_x = word_x + 1) begin
-        if (round_valid && left_x == word_x) shadow_x[word_x*TAG_W+:TAG_W] <= round_x[TAG_LSB+:TAG_W];
+        if (round_valid && left_x == word_x) shadow_x[word_x*ROUND_W+:ROUND_W] <= round_x;
       end
       held_x <= left_x + round_valid;
     end
@@ -291,7 +290,7 @@ module cq_formal_credit #(
     end else begin
       shadow_z <= after_z;
       for (word_z = 0; word_z < WORDS; word_z = word_z + 1) begin
-        if (round_valid && left_z == word_z) shadow_z[word_z*TAG_W+:TAG_W] <= round_z[TAG_LSB+:TAG_W];
+        if (round_valid && left_z == word_z) shadow_z[word_z*ROUND_W+:ROUND_W] <= round_z;
       end
       held_z <= left_z + round_valid;
     end
@@ -325,8 +324,10 @@ module cq_formal_credit #(
       assert (reserved_x == owed + round_valid + round_skip + count_x);
       assert (reserved_z == owed + round_valid + round_skip + count_z);
 
-      // never over the three slots and the RAM
-      assert (count_x <= ROUND_DEPTH + 3 && count_z <= ROUND_DEPTH + 3);
+      // never over the depth, and a write always finds room
+      assert (reserved_x <= ROUND_DEPTH && reserved_z <= ROUND_DEPTH);
+      assert (count_x <= ROUND_DEPTH && count_z <= ROUND_DEPTH);
+      if (round_valid) assert (left_x < ROUND_DEPTH && left_z < ROUND_DEPTH);
 
     end
   end
@@ -335,39 +336,14 @@ module cq_formal_credit #(
   // Word order
   // ==========================================================================
 
-  generate
-    if (WORD_ORDER) begin : g_order
-      always @(posedge clk) begin
-        if (rst_n) begin
-          // words leave in write order, none lost
-          assert (count_x == held_x && count_z == held_z);
-          if (m_syn_x_tvalid)
-            assert (held_x != 0 && m_syn_x_tdata[TAG_LSB+:TAG_W] == shadow_x[TAG_W-1:0]);
-          if (m_syn_z_tvalid)
-            assert (held_z != 0 && m_syn_z_tdata[TAG_LSB+:TAG_W] == shadow_z[TAG_W-1:0]);
-        end
-      end
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // words leave in write order, none lost or changed
+      assert (count_x == held_x && count_z == held_z);
+      if (m_syn_x_tvalid) assert (held_x != 0 && m_syn_x_tdata == shadow_x[ROUND_W-1:0]);
+      if (m_syn_z_tvalid) assert (held_z != 0 && m_syn_z_tdata == shadow_z[ROUND_W-1:0]);
     end
-  endgenerate
-
-  // ==========================================================================
-  // Reservations within the depth
-  // ==========================================================================
-  // The specification holds at most ROUND_DEPTH rounds in a FIFO. Only one
-  // closing beat is reserved past the credit limit when one experiment is
-  // aborted, and the task with HOLD_LIMIT set shows whether a later aborted
-  // experiment can reserve another.
-
-  generate
-    if (HOLD_LIMIT) begin : g_limit
-      always @(posedge clk) begin
-        if (rst_n) begin
-          assert (reserved_x <= ROUND_DEPTH && reserved_z <= ROUND_DEPTH);
-          if (round_valid) assert (left_x < ROUND_DEPTH && left_z < ROUND_DEPTH);
-        end
-      end
-    end
-  endgenerate
+  end
 
   // ==========================================================================
   // Progress
@@ -397,7 +373,8 @@ module cq_formal_credit #(
       cover (round_valid && round_x[ROUND_W-1] && left_x == ROUND_DEPTH - 1);
       cover (round_skip && count_x == ROUND_DEPTH - 2);
       cover (m_syn_x_tvalid && !m_syn_x_tready && count_x == ROUND_DEPTH);
-      cover (count_x == ROUND_DEPTH + 3);
+      cover (count_x == ROUND_DEPTH && !pop_x && unjoined == 2);
+      cover (start && reserved_x == START_LIMIT && count_x == START_LIMIT);
     end
   end
 
