@@ -123,7 +123,7 @@ it needs. It runs the first six targets of the following table.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks, Verible format and lint of every RTL file, and a Verilog-2005 parse (waivers in `lint/`) |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the decoder at `D = 3` through both Yosys front ends (`formal/`) |
+| `make formal` | SymbiYosys proofs of the decoder and of four sequencer units at `D = 3` through both Yosys front ends (`formal/`) |
 | `make coverage` | line and branch coverage of the decoder's RTL and the cover points of its test plan (`dv/coverage`) |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` of both blocks (deliberate test bugs on copies), the rows of one block with `MUTANT_BLOCK=decoder` or `MUTANT_BLOCK=sequencer` |
 | `make test` | the decoder's top-level and engine-slice testbenches, the RAM-view test (`dv/Makefile`), its model tests (`dv/model`) and measured targets (`dv/perf`), the sequencer's model test and testbench (`dv/seq`), and the short cases of the system testbench (`dv/system`), ending with one total line |
@@ -213,6 +213,7 @@ measured it.
 | 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +133.1 ps of setup slack at WC and +10.4 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+21.0 ps), and the worst path with an ideal clock has +24.0 ps, in the core's program-time add | `make pnr BLOCK=sequencer`, `make synth-seq` |
 | Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 86,794 cells, 13,171 registers, 20,150.5 um2; no divider or latch | `make synth-seq` |
 | Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 equivalent (m61, with its reason in the table) | `make mutants` |
+| Formal proofs at D = 3 | timed queue at depth 4, unbounded: every command released or dropped once in push order, a drop only of a conditional command, never before its timestamp by the wrapped time order, a flush keeps only the presented command, and the count matches; frame tracker, unbounded: results in experiment order, each with its own experiment's summaries, and the summary, raw-logical and result queues within four; round slots, bounded at 16 cycles: slots handed over in tag order, once per allocation, holding results only from beats of their own tag; round credit with the former and both round FIFOs at depth 4, unbounded: at most the FIFO depth reserved, every reserved round owed, in the former or in a FIFO, one round or skip per entry, no write into a full FIFO, and words in write order; each passes through both Yosys front ends | `make formal` |
 | Tests | the sequencer's testbench: 57 tests pass, 1 known failure (below); the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` |
 
 The layout figures of `make pnr BLOCK=sequencer` are given in the next
@@ -307,10 +308,17 @@ or a step not yet built.
   because Verilog-2005 has no local parameter there. They repeat the
   formulas of `rtl/cq_defs.vh` under other names, and some headers use
   literal widths for fixed fields. An instance must not override them.
-- The sequencer has no formal proof and no line or branch coverage yet.
-  The round-slot ordering and the queue's release rule are asserted by its
-  bound checkers in simulation only, and `make formal` and
-  `make coverage` cover the decoder alone.
+- The sequencer has no line or branch coverage yet, and `make coverage`
+  covers the decoder alone.
+- The sequencer proofs run at small builds under harness rules, not on the
+  assembled sequencer. The core is in none of them: its credit, START,
+  push and allocation rules are assumptions written from the Sequencer
+  Specification. The round-slot proof is bounded at 16 cycles, because pdr
+  did not converge within the time of one proof, and it uses two
+  feedlines, deadlines below eight cycles and no latest-result table. The
+  queue proof reads each timestamp from the head slot when the head is
+  taken. That every queued command is released, and in which cycle, is
+  checked only in simulation (`a_release_cycle`, `a_no_early_wait`).
 - The sequencer's synthesis meets 2.5 ns with little margin: +21.0 ps by
   the layout estimate, +24.0 ps on the core's program-time add and +37.1 ps
   from `m_cmd_tready` through the queue's condition-read select into the
