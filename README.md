@@ -124,7 +124,7 @@ it needs. It runs the first six targets of the following table.
 | `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks, Verible format and lint of every RTL file, and a Verilog-2005 parse (waivers in `lint/`) |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the decoder and of four sequencer units at `D = 3` through both Yosys front ends (`formal/`) |
-| `make coverage` | line and branch coverage of the decoder's RTL and the cover points of its test plan (`dv/coverage`) |
+| `make coverage` | line and branch coverage of the decoder's and the sequencer's RTL and the cover points of the test plan, one report section per block (`dv/coverage`) |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` of both blocks (deliberate test bugs on copies), the rows of one block with `MUTANT_BLOCK=decoder` or `MUTANT_BLOCK=sequencer` |
 | `make test` | the decoder's top-level and engine-slice testbenches, the RAM-view test (`dv/Makefile`), its model tests (`dv/model`) and measured targets (`dv/perf`), the sequencer's model test and testbench (`dv/seq`), and the short cases of the system testbench (`dv/system`), ending with one total line |
 | `make synth` | full-size synthesis of the decoder for ASAP7 at the slow corner, with the macro limits per unit |
@@ -215,6 +215,7 @@ measured it.
 | Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 proved equivalent (m61, at `D = 3`, 5 and 17 for both check types) | `make mutants`, `make -C dv/mutants equiv-m61` |
 | Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on; all 62 tests of `dv/seq` pass on the netlist | `make gate`, `make gate-seq-smoke SEQ_GATE_TEST=all` |
 | Formal proofs at D = 3 | timed queue at depth 4, unbounded: every command released or dropped once in push order, a drop only of a conditional command, never before its timestamp by the wrapped time order, a flush keeps only the presented command, and the count matches; frame tracker, unbounded: results in experiment order, each with its own experiment's summaries, and the summary, raw-logical and result queues within four; round slots, bounded at 16 cycles: slots handed over in tag order, once per allocation, holding results only from beats of their own tag; round credit with the former and both round FIFOs at depth 4, unbounded: at most the FIFO depth reserved, every reserved round owed, in the former or in a FIFO, one round or skip per entry, no write into a full FIFO, and words in write order; each passes through both Yosys front ends | `make formal` |
+| 90% line and branch coverage | 100.0% of 1,021 lines and 100.0% of 354 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` (6 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`), from the sequencer's testbench and the system cases; 92 of the 94 sequencer cover points of the test plan hit, 2 not hit with their reasons | `make coverage` |
 | Tests | the sequencer's testbench: 57 tests pass, 1 known failure (below); the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` |
 
 The layout figures of `make pnr BLOCK=sequencer` are given in the next
@@ -301,15 +302,16 @@ or a step not yet built.
   `make -C dv/mutants equiv-m61` proves the parity unit with m61 equal to
   the original at `D = 3`, 5 and 17 for both check types, and
   `make mutants` runs that proof for the row.
-- One cover point of the test plan is not hit, with its reason in
-  `dv/coverage/cover_reasons.tsv`: the internal-error reason, which cannot
-  be caused from the ports.
+- One cover point of the decoder's test plan is not hit, with its reason
+  in `dv/coverage/cover_reasons.tsv`: the internal-error reason, which
+  cannot be caused from the ports. Two of the sequencer's are not hit: a
+  frame beat waiting on a full summary queue of either type, which the
+  START stall rules out for a decoder that sends only frames of started
+  experiments.
 - The module headers give their derived widths as header parameters,
   because Verilog-2005 has no local parameter there. They repeat the
   formulas of `rtl/cq_defs.vh` under other names, and some headers use
   literal widths for fixed fields. An instance must not override them.
-- The sequencer has no line or branch coverage yet, and `make coverage`
-  covers the decoder alone.
 - The sequencer proofs run at small builds under harness rules, not on the
   assembled sequencer. The core is in none of them: its credit, START,
   push and allocation rules are assumptions written from the Sequencer
