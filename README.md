@@ -319,6 +319,12 @@ or a step not yet built.
   queue proof reads each timestamp from the head slot when the head is
   taken. That every queued command is released, and in which cycle, is
   checked only in simulation (`a_release_cycle`, `a_no_early_wait`).
+- At depth 4 a round FIFO holds at most one word in its RAM, so the credit
+  proof hardly reaches the FIFO's RAM read path. In a scratch copy, a FIFO
+  whose read ignores the word in flight passed the proof at depth 4 and
+  failed it at depth 8 (step 17), but at depth 8 pdr did not finish in
+  5 minutes, nor a 20-cycle bounded run in 400 s, so `make formal` runs
+  depth 4. The FIFO checker covers that path in simulation.
 - The sequencer's synthesis meets 2.5 ns with little margin: +21.0 ps by
   the layout estimate, +24.0 ps on the core's program-time add and +37.1 ps
   from `m_cmd_tready` through the queue's condition-read select into the
