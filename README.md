@@ -324,7 +324,7 @@ or a step not yet built.
   whose read ignores the word in flight passed the proof at depth 4 and
   failed it at depth 8 (step 17), but at depth 8 pdr did not finish in
   5 minutes, nor a 20-cycle bounded run in 400 s, so `make formal` runs
-  depth 4. The FIFO checker covers that path in simulation.
+  depth 4. In simulation the FIFO checker asserts the order of every word.
 - The sequencer's synthesis meets 2.5 ns with little margin: +21.0 ps by
   the layout estimate, +24.0 ps on the core's program-time add and +37.1 ps
   from `m_cmd_tready` through the queue's condition-read select into the
