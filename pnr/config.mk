@@ -55,4 +55,5 @@ export HOLD_SLACK_MARGIN = 10
 # Hooks
 # ----------------------------------------------------------------------------
 export PRE_CTS_TCL           = $(PNR_CONFIG_DIR)/reset_timing.tcl
+export PRE_DETAIL_ROUTE_TCL  = $(PNR_CONFIG_DIR)/macro_pin_strip.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/signoff_report.tcl
