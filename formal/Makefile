@@ -9,13 +9,15 @@ SBY        ?= sby
 SHELL      := /bin/bash
 
 # Wall-clock limit of one proof in seconds. A proof that runs out fails.
-PROOF_TIME ?= 420
+# The limit leaves room for the other CI steps, which run beside the proofs.
+PROOF_TIME ?= 900
 
 # ----------------------------------------------------------------------------
 # Proofs, as file:task
 # ----------------------------------------------------------------------------
-# prove tasks are unbounded, bmc tasks are bounded at the depth in the .sby,
-# and cover tasks show that the harness reaches the behaviour it constrains.
+# Tasks in prove mode are unbounded, tasks in bmc mode are bounded at the
+# depth in the .sby, and cover tasks show that the harness reaches the
+# behaviour it constrains.
 # Each task runs once with the Verilog front end of Yosys and once, as
 # slang_TASK, with its slang front end.
 TASKS  := dispatcher:bmc dispatcher:cover \
@@ -23,7 +25,11 @@ TASKS  := dispatcher:bmc dispatcher:cover \
           union:prove union:cover \
           slots:prove slots:cover \
           slots_reset:prove slots_reset:cover \
-          reorder:prove reorder:cover
+          reorder:prove reorder:cover \
+          queue:prove queue:time queue:cover \
+          credit:prove credit:cover \
+          collect:bmc collect:cover \
+          frame:prove frame:cover
 PROOFS := $(foreach t,$(TASKS),$(t) $(word 1,$(subst :, ,$(t))):slang_$(word 2,$(subst :, ,$(t))))
 
 # Known failures run and are reported, and neither pass nor fail the

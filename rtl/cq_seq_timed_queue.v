@@ -3,8 +3,9 @@
 // ============================================================================
 
 module cq_seq_timed_queue #(
-    parameter integer        D          = 17,
-    parameter         [47:0] TIME_RESET = 48'd0
+    parameter integer        D           = 17,
+    parameter         [47:0] TIME_RESET  = 48'd0,
+    parameter integer        QUEUE_DEPTH = 64
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
@@ -42,7 +43,6 @@ module cq_seq_timed_queue #(
   /* verilator lint_on UNUSEDPARAM */
 
   // verilog_format: off
-  localparam integer QUEUE_DEPTH   = 64;
   localparam integer ADDR_W        = $clog2(QUEUE_DEPTH);
   localparam integer COUNT_W       = ADDR_W + 1;
   localparam integer SLOTS         = 4;
