@@ -215,7 +215,7 @@ measured it.
 | Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 proved equivalent (m61, at `D = 3`, 5 and 17 for both check types) | `make mutants`, `make -C dv/mutants equiv-m61` |
 | Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on; all 62 tests of `dv/seq` pass on the netlist | `make gate`, `make gate-seq-smoke SEQ_GATE_TEST=all` |
 | Formal proofs at D = 3 | timed queue at depth 4, unbounded: every command released or dropped once in push order, a drop only of a conditional command, never before its timestamp by the wrapped time order, a flush keeps only the presented command, and the count matches; frame tracker, unbounded: results in experiment order, each with its own experiment's summaries, and the summary, raw-logical and result queues within four; round slots, bounded at 16 cycles: slots handed over in tag order, once per allocation, holding results only from beats of their own tag; round credit with the former and both round FIFOs at depth 4, unbounded: at most the FIFO depth reserved, every reserved round owed, in the former or in a FIFO, one round or skip per entry, no write into a full FIFO, and words in write order; each passes through both Yosys front ends | `make formal` |
-| 90% line and branch coverage | 100.0% of 1,021 lines and 100.0% of 354 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` (6 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`), from the sequencer's testbench and the system cases; 92 of the 94 sequencer cover points of the test plan hit, 2 not hit with their reasons | `make coverage` |
+| 90% line and branch coverage | 100.0% of 1,017 lines and 100.0% of 354 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` (6 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`), from the sequencer's testbench and the system cases; 94 of the 96 sequencer cover points of the test plan hit, 2 not hit with their reasons | `make coverage` |
 | Tests | the sequencer's testbench: 57 tests pass, 1 known failure (below); the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` |
 
 The layout figures of `make pnr BLOCK=sequencer` are given in the next
