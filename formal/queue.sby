@@ -56,3 +56,4 @@ cq_formal_queue.sv
 ../rtl/cq_ram_1r1w.v
 ../rtl/cq_seq_timed_queue.v
 ../rtl/cq_seq_defs.vh
+../rtl/cq_seq_time.vh

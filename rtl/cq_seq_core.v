@@ -74,6 +74,7 @@ module cq_seq_core #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "cq_seq_defs.vh"
+  `include "cq_seq_time.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // verilog_format: off
@@ -479,18 +480,6 @@ module cq_seq_core #(
   // ==========================================================================
   // Program time
   // ==========================================================================
-
-  // Times wrap, and one is before another when their difference has its
-  // top bit set. That bit is formed from the top bits and a compare of the
-  // rest, which synthesizes as fast as the plain compare.
-  function time_before;
-    input [SEQ_TIME_W-1:0] time_a;
-    input [SEQ_TIME_W-1:0] time_b;
-    begin
-      time_before = (time_a[SEQ_TIME_W-1] ^ time_b[SEQ_TIME_W-1]) ^
-          (time_a[SEQ_TIME_W-2:0] < time_b[SEQ_TIME_W-2:0]);
-    end
-  endfunction
 
   // The anchor is now plus the offset field of the instruction in the
   // execute stage, prepared a cycle early so that START is one compare and

@@ -40,6 +40,7 @@ module cq_seq_timed_queue #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "cq_seq_defs.vh"
+  `include "cq_seq_time.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // verilog_format: off
@@ -63,19 +64,7 @@ module cq_seq_timed_queue #(
   // Time base
   // ==========================================================================
   // The two counts ahead of now feed the release compares, so each compare
-  // starts from a register. Times wrap, and one is before another when
-  // their difference has its top bit set. That bit is formed from the top
-  // bits and a compare of the rest, which synthesizes as fast as the plain
-  // compare.
-
-  function time_before;
-    input [SEQ_TIME_W-1:0] time_a;
-    input [SEQ_TIME_W-1:0] time_b;
-    begin
-      time_before = (time_a[SEQ_TIME_W-1] ^ time_b[SEQ_TIME_W-1]) ^
-          (time_a[SEQ_TIME_W-2:0] < time_b[SEQ_TIME_W-2:0]);
-    end
-  endfunction
+  // starts from a register.
 
   reg [SEQ_TIME_W-1:0] now_reg;
   reg [SEQ_TIME_W-1:0] now_plus1_reg;

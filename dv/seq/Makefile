@@ -92,7 +92,7 @@ model_bin = $(BUILD)/model_$(1)/seq_tb
 RTL_BIN   := $(call rtl_bin,d17)
 SIM_BIN   := $(BUILD)/sim/Vcq_sequencer
 
-RTL_DEPS   = $(wildcard $(RTL_LIST)) $(RTL_FILES) $(ROOT)/rtl/cq_seq_defs.vh $(CHECKERS) $(TB_SRCS) $(TB_HDRS) \
+RTL_DEPS   = $(wildcard $(RTL_LIST)) $(RTL_FILES) $(ROOT)/rtl/cq_seq_defs.vh $(ROOT)/rtl/cq_seq_time.vh $(CHECKERS) $(TB_SRCS) $(TB_HDRS) \
              $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MODEL_SRCS) $(DEC_MODEL_HDRS)
 MODEL_DEPS = $(TB_SRCS) $(TB_HDRS) $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MODEL_SRCS) $(DEC_MODEL_HDRS)
 

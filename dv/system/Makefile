@@ -60,7 +60,7 @@ $(SYS_LIST): $(DEC_LIST) $(SEQ_LIST)
 	cat $(DEC_LIST) $(SEQ_LIST) | awk 'NF && !seen[$$0]++' > $@
 
 # Sequencer RTL with the model in lockstep
-$(SYS_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh \
+$(SYS_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh $(ROOT)/rtl/cq_seq_time.vh \
             $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(BUILD)/top
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --top-module cq_system_top --Mdir $(BUILD)/top \
@@ -70,7 +70,7 @@ $(SYS_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_L
 
 # The same testbench built by the simulator, whose build folder holds files
 # of its own
-$(SIM_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh \
+$(SIM_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh $(ROOT)/rtl/cq_seq_time.vh \
             $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(BUILD)/sim
 	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) --top-module cq_system_top --Mdir $(BUILD)/sim \
@@ -80,7 +80,7 @@ $(SIM_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_L
 
 # The same build with line coverage and the cover points, for the coverage
 # report
-$(COV_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh \
+$(COV_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh $(ROOT)/rtl/cq_seq_time.vh \
             $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(BUILD)/cov
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --coverage-line --coverage-user --top-module cq_system_top --Mdir $(BUILD)/cov \
