@@ -63,6 +63,11 @@ slot and a table of latest results, the syndrome former sends one round to
 each decoder, and a frame tracker joins both decoders' frames with the raw
 logical of each experiment into a result on `m_result`.
 
+The sequencer is at release 1.0. `make pnr BLOCK=sequencer` lays it out
+whole at 400 MHz with no negative slack at either corner, its proofs,
+coverage, mutants and gate-level runs pass, and the known issues below hold
+no data corruption or hang.
+
 ```
  s_apb ─► regs ─► program RAM ─► core ─► timed queue ─► m_cmd ─► pulse and readout-trigger fabric
                   map RAM          ▲ ▲        ▲ condition reads                      │
@@ -99,6 +104,14 @@ logical of each experiment into a result on `m_result`.
   several experiments behind the other, and frame snapshots over APB.
 - Abort and program errors close both decoders' streams cleanly with one
   closing round per type, and the result carries the aborted flag.
+- A 48-bit time count compared by the sign of the wrapped difference, so
+  commands release in their cycle across the wrap, and a `TIME_RESET`
+  parameter for the count's value after reset (0 in the product).
+- Counter and ERRORS clears aligned with the events of their own write
+  cycle, although counted events reach the register block up to four
+  cycles late.
+- Parameters for the patch size (`D` = 3, 5 or 17) and the feedline count
+  (`NUM_FEEDLINES`).
 
 ## Documents
 
@@ -117,7 +130,9 @@ logical of each experiment into a result on `m_result`.
 ## Building and testing
 
 The test command is `make ci`, which `.ci/run` calls after installing what
-it needs. It runs the first six targets of the following table.
+it needs. It runs the first six targets of the following table side by side
+on a budget of jobs per core (`.ci/steps.py`), prints one line with the
+time and status of each step, and ends with the tests' total line.
 
 | Target | What it runs |
 |---|---|
@@ -144,8 +159,9 @@ output port in every cycle, with a readout-fabric model, decoder stand-ins
 built on the decoder's model, and the checkers of `dv/seq/checkers/`. The
 system testbench connects the sequencer to two decoders at `D = 17`
 (Z and X checks) and checks every command cycle, every round into each
-decoder, every frame and every result against the models. The sequencer
-builds at `D = 17` only, because its map entries hold 9-bit qubit indexes.
+decoder, every frame and every result against the models. The sequencer's
+testbench runs three builds in `make test`: `D = 17`, `D = 3`, and
+`D = 17` with the time count starting 6,000 cycles before its wrap.
 
 The decoder is past 40,000 cells, so `make pnr` lays it out unit by unit at
 `D = 17` from one `pnr/config.mk` and one SDC (`pnr/units.sdc`): the
@@ -210,31 +226,29 @@ measured it.
 | Round formation: last result beat at t, both `m_syn_*_tvalid` by t + 8 | t + 6, also at most 6 cycles over 1,299 rounds of the stream runs | `make test` (`dv/seq` `lat_round`), `make perf-seq-stream` |
 | Result: the later last status beat at t, `m_result_tvalid` by t + 16 | t + 4 | `make test` (`dv/seq` `lat_result`), `make perf-seq-stream` |
 | Feed-forward: BRANCH on the decoded logical after n segments | the first command of the path 8 to 10 cycles after the deciding decoder's status beat, both bases | `make test` (`dv/system` `feed_forward`) |
-| 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +133.1 ps of setup slack at WC and +10.4 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+21.0 ps), and the worst path with an ideal clock has +24.0 ps, in the core's program-time add | `make pnr BLOCK=sequencer`, `make synth-seq` |
-| Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 86,794 cells, 13,171 registers, 20,150.5 um2; no divider or latch | `make synth-seq` |
+| 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +108.8 ps of setup slack at WC and +9.1 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+55.0 ps), and the worst path with an ideal clock has +20.3 ps, in the core's command-time add | `make pnr BLOCK=sequencer`, `make synth-seq` |
+| Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 87,367 cells, 13,187 registers, 20,185.9 um2; no divider or latch | `make synth-seq` |
 | Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 proved equivalent (m61, at `D = 3`, 5 and 17 for both check types) | `make mutants`, `make -C dv/mutants equiv-m61` |
 | Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on; all 62 tests of `dv/seq` pass on the netlist | `make gate`, `make gate-seq-smoke SEQ_GATE_TEST=all` |
 | Formal proofs at D = 3 | timed queue at depth 4, unbounded: every command released or dropped once in push order, a drop only of a conditional command, never before its timestamp by the wrapped time order, a flush keeps only the presented command, and the count matches; frame tracker, unbounded: results in experiment order, each with its own experiment's summaries, and the summary, raw-logical and result queues within four; round slots, bounded at 16 cycles: slots handed over in tag order, once per allocation, holding results only from beats of their own tag; round credit with the former and both round FIFOs at depth 4, unbounded: at most the FIFO depth reserved, every reserved round owed, in the former or in a FIFO, one round or skip per entry, no write into a full FIFO, and words in write order; each passes through both Yosys front ends | `make formal` |
-| 90% line and branch coverage | 100.0% of 1,017 lines and 100.0% of 354 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` (6 lines excluded, each with a reason in `dv/coverage/exclusions.tsv`), from the sequencer's testbench and the system cases; 94 of the 96 sequencer cover points of the test plan hit, 2 not hit with their reasons | `make coverage` |
-| Tests | the sequencer's testbench: 57 tests pass, 1 known failure (below); the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` |
+| 90% line and branch coverage | 100.0% of 1,017 lines and 100.0% of 354 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` (9 lines excluded by 6 rows, each with a reason in `dv/coverage/exclusions.tsv`), from the sequencer's testbench and the system cases; 94 of the 96 sequencer cover points of the test plan hit, 2 not hit with their reasons | `make coverage` |
+| Tests | the sequencer's testbench: 197 runs pass, 0 known failures (65 tests at `D = 17`, 66 at `D = 3` and 66 across the time wrap), among them `clear_race`, `time_wrap`, `start_stall` (ten experiments with `m_result_tready` low), `closing_room`, and `sq02` and `sq05` for the abort alignments of the design review; the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` |
 
 The layout figures of `make pnr BLOCK=sequencer` are given in the next
 table, in the units of the decoder's table. Every net is routed, the router
 reports no DRC violation, every port has a minimum and a maximum delay,
 and the equivalence checker proves the routed netlist equal to the RTL.
-The run took 10.6 minutes on three flow cores, with synthesis and the
+The run took 8.2 minutes on three flow cores, with synthesis and the
 equivalence check.
 
 | Unit | Area um2 | Cells | Macros | Setup WC | Hold BC | Setup BC | Hold WC |
 |---|---|---|---|---|---|---|---|
-| `cq_sequencer` (whole) | 21,360.6 | 99,042 | 12 | 133.1 | 10.4 | 562.8 | 46.3 |
+| `cq_sequencer` (whole) | 21,432.4 | 100,257 | 12 | 108.8 | 9.1 | 536.4 | 39.9 |
 
-The worst setup path at WC runs from `s_apb_paddr` to `s_apb_prdata`
-through the register read mux, with both port budgets. A timing run by
-hand on the routed database and its extracted parasitics, which no make
-target repeats, gives +234.9 ps at WC to the core's program-time register
-and +240.8 ps on the path from `m_cmd_tready` into the latest-result
-table's read register.
+The M5 tracks over the open pin strip of each register-file macro are
+blocked before detailed routing (`pnr/macro_pin_strip.tcl`), because the
+router otherwise dropped a via there, within spacing of the macro's own
+power bars.
 
 ## Known issues
 
@@ -257,7 +271,9 @@ or a step not yet built.
   checked beyond that budget. One extraction corner serves both timing
   corners, hold is repaired to a 10 ps margin with 20 ps of hold
   uncertainty, and no separate DRC or LVS deck is run on the GDS. The
-  sequencer is laid out whole with the same port budgets.
+  sequencer is laid out whole with the same port budgets, and its hold
+  slack at BC (+9.1 ps) ends under the 10 ps repair margin, because
+  detailed routing takes some of it (`make pnr BLOCK=sequencer`).
 - The gate-level run covers the synthesized netlists, not the routed ones,
   with one top-level test of each block (`smoke` for the decoder,
   `noise_z_reset` for the sequencer) and the reset from unknown state
@@ -289,7 +305,7 @@ or a step not yet built.
 - The dispatcher proof from reset is bounded at 30 cycles. A seam released
   at the commit of the next core is first reached in step 36 of the
   dispatcher harness (a cover run by hand at depth 48), and a bounded
-  proof run at depth 36 went past the 420 s limit of one proof.
+  proof run at depth 36 went past 420 s, the limit of one proof then.
   That release is made by the slot table, whose release rules are proved
   unbounded from reset (`slots_reset.sby`) under the slot harness's rules
   for ingest and in-order commits. The other dispatcher rules are checked
@@ -327,26 +343,33 @@ or a step not yet built.
   failed it at depth 8 (step 17), but at depth 8 pdr did not finish in
   5 minutes, nor a 20-cycle bounded run in 400 s, so `make formal` runs
   depth 4. In simulation the FIFO checker asserts the order of every word.
-- The sequencer's synthesis meets 2.5 ns with little margin: +21.0 ps by
-  the layout estimate, +24.0 ps on the core's program-time add and +37.1 ps
-  from `m_cmd_tready` through the queue's condition-read select into the
-  latest-result table's read register (`make synth-seq`). No path fails, so
-  none was changed. After layout these paths have +234.9 ps and +240.8 ps
-  at the slow corner, by a timing run by hand on the database of
-  `make pnr BLOCK=sequencer`.
-- The sequencer test `clear_race` fails and is listed in
-  `dv/seq/known_failures.txt`. Counted events reach the register block one
-  to four cycles after they happen at the ports, so a CNT_CLEAR written in
-  the cycle of a late command still counts it, and an ERRORS clear in that
-  cycle or the next leaves LATE set, where the Sequencer Interface
-  Specification, section 5.1, drops the count and clears the bit. The same
-  section lets counters, ERRORS and `irq` follow an event within six
-  cycles, and the testbench compares them only once they are stable.
-- Two faults found while specifying the sequencer (SQ-02, a final trigger
-  discarded by an abort, and SQ-05, a command presented when an abort takes
-  effect) are checked directly only by the model's self-test. The
-  top-level `abort` test draws its abort cycle at random, and
-  `abort_held_command` holds a command across the abort.
+- The sequencer's synthesis meets 2.5 ns with little margin: +55.0 ps by
+  the layout estimate and +20.3 ps with an ideal clock on the core's
+  command-time add (`pt_reg` to `push_time_reg`), a figure that moved by
+  tens of ps with unrelated edits of the core (`make synth-seq`). No path
+  fails after layout, so none was changed.
+- The summary queues hold four entries, and a START waits while four
+  experiments are unjoined. `s_frame_*_tready` looks at the count at the
+  start of a cycle and the summary is pushed a cycle after its status beat,
+  so a decoder that ends an experiment twice could push a fifth summary,
+  which would be lost. A `cq_decoder` never does that. Found by reading,
+  not by a test.
+- An ERRORS write-1-to-clear takes effect when the events of its write
+  cycle reach the register block, so UNEXPECTED, DUPLICATE and `irq` can
+  read back set for up to four cycles after the write (Sequencer Interface
+  Specification, section 5.4). An interrupt handler that reads ERRORS at
+  once can see them again.
+- At `D = 3` and 5 the core reads only the QID bits that the patch needs
+  and the map RAM keeps only the index bits it needs, so a QID or an index
+  with higher bits set names a real qubit instead of none. The interface
+  asks software to write those bits as zero, and nothing checks it.
+- A program time left behind `now` for more than 2^47 cycles by an idle
+  core is handled by a flag that is covered by reasoning only, because no
+  simulation runs that long.
+- The sequencer's `D = 5` build passes its testbench when run by hand
+  (`make -C dv/seq test SMALL_D=5 RTL_BUILDS=d5 MODEL_BUILDS=`), but is
+  not part of `make test`. The simulator's own build of the sequencer's
+  testbench runs at `D = 17` only.
 - Active reset by CPLAY on the previous round's result works only with
   rounds longer than the spread of the readout latency. The latest-result
   table keeps one result per qubit, so a condition on a round is known only
@@ -354,18 +377,11 @@ or a step not yet built.
   for the same ancilla. With a latency of 200 to 800 cycles and 400-cycle
   rounds, 2,206 of 2,304 such CPLAYs were dropped as feedback late, as the
   model predicts, so the system case `active_reset` uses 1,200-cycle rounds.
-- The sequencer builds at `D = 17` only, because its map entries hold
-  9-bit qubit indexes and the collector's widths follow them.
-- The timed queue and the core compare 48-bit times as plain unsigned
-  numbers, so commands scheduled across the wrap of the time count, after
-  2^48 cycles (about 8 days at 400 MHz), are not handled.
-- The sequencer's summary queues have no spare entry. They cannot overflow
-  because a START waits while four experiments are unjoined, which the
-  frame tracker's checker asserts, and no directed test drives that START
-  stall.
-- `make ci` for both blocks took 32 minutes on an idle 8-core machine
-  (`.ci/run` on a clean clone), against the 30-minute aim. The system
-  testbench's build of two decoders and the sequencer takes about four of
-  those minutes.
+- `make ci` for both blocks took 39 minutes on an 8-core machine
+  (`.ci/run` on a clean clone with an empty HOME, steps side by side),
+  against the 30-minute aim. The mutant step is the longest at 32 minutes
+  and the coverage step takes 23. On a 2-core machine the steps run with
+  one job each and are expected to take well over an hour, which was not
+  measured.
 
 Tool versions and the tool that runs each step are in `tools/README.rst`.
