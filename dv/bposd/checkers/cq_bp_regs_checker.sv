@@ -40,11 +40,11 @@ module cq_bp_regs_checker #(
 
   // zero wait states outside reset, and no completion in reset
   a_ready_level :
-  assert property (@(posedge clk) s_apb_pready == rst_n)
+  assert property (@(posedge clk) disable iff (1'b0) s_apb_pready == rst_n)
   else $error("pready is not low exactly in reset");
 
   a_error_with_ready :
-  assert property (@(posedge clk) s_apb_pslverr |-> complete)
+  assert property (@(posedge clk) disable iff (1'b0) s_apb_pslverr |-> complete)
   else $error("pslverr outside a completing access phase");
 
   a_rdata_known :
