@@ -131,42 +131,28 @@ std::vector<std::vector<uint8_t>> compute_logicals(const Build& b) {
 // ----------------------------------------------------------------------------
 // Generated table reader
 // ----------------------------------------------------------------------------
-// Every Verilog literal of exactly N bits (binary or hex, underscores allowed)
-// inside the block that belongs to the build is taken as one row, in order.
-// A block starts at a line naming the code and check type; see the caller.
+// The table is a function with one branch per build, opened by a line holding
+// "CODE == c && CHECK_TYPE == t", and one case line per row,
+// "i: bp_logical = WIDTH'hDIGITS;". Bits past the build's last qubit must be
+// zero.
 namespace {
 
-bool parse_literal(const std::string& text, int n, Bits& out) {
-  size_t tick = text.find('\'');
-  if (tick == std::string::npos || tick + 1 >= text.size()) return false;
-  int width = std::atoi(text.substr(0, tick).c_str());
-  char base = char(std::tolower(text[tick + 1]));
-  std::string digits;
-  for (size_t i = tick + 2; i < text.size(); ++i)
-    if (text[i] != '_') digits += text[i];
-  if (width != n || digits.empty()) return false;
+bool parse_hex(const std::string& digits, int width, int n, Bits& out) {
   out.assign(n, 0);
   int bit = 0;
   for (size_t i = digits.size(); i-- > 0;) {
-    int value, bits;
-    char ch = char(std::tolower(digits[i]));
-    if (base == 'b') {
-      if (ch != '0' && ch != '1') return false;
-      value = ch - '0';
-      bits = 1;
-    } else if (base == 'h') {
-      if (ch >= '0' && ch <= '9') value = ch - '0';
-      else if (ch >= 'a' && ch <= 'f') value = ch - 'a' + 10;
-      else return false;
-      bits = 4;
-    } else {
-      return false;
-    }
-    for (int k = 0; k < bits; ++k, ++bit) {
-      if (bit >= n) {
-        if ((value >> k) & 1) return false;
+    char ch = char(std::tolower(static_cast<unsigned char>(digits[i])));
+    if (ch == '_') continue;
+    int value;
+    if (ch >= '0' && ch <= '9') value = ch - '0';
+    else if (ch >= 'a' && ch <= 'f') value = ch - 'a' + 10;
+    else return false;
+    for (int k = 0; k < 4; ++k, ++bit) {
+      int v = (value >> k) & 1;
+      if (bit >= width || bit >= n) {
+        if (v) return false;
       } else {
-        out[bit] = uint8_t((value >> k) & 1);
+        out[bit] = uint8_t(v);
       }
     }
   }
@@ -183,50 +169,32 @@ bool read_logicals_vh(const char* path, int code, int check_type, std::vector<st
   };
   std::ifstream in(path);
   if (!in) return fail(std::string("cannot open ") + path);
-  std::string text((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
-  Build b = default_build(code, check_type);
-  int n = b.N();
+  int n = default_build(code, check_type).N();
 
-  // literals of width N in file order, grouped into runs of adjacent lines
-  rows.clear();
-  std::istringstream lines(text);
+  rows.assign(kLogicals, Bits());
   std::string line;
-  std::vector<std::vector<Bits>> tables;
-  bool in_table = false;
-  while (std::getline(lines, line)) {
-    size_t comment = line.find("//");
-    std::string body = comment == std::string::npos ? line : line.substr(0, comment);
-    std::vector<Bits> on_line;
-    size_t pos = 0;
-    while (pos < body.size()) {
-      size_t tick = body.find('\'', pos);
-      if (tick == std::string::npos) break;
-      size_t start = tick;
-      while (start > 0 && std::isdigit(static_cast<unsigned char>(body[start - 1]))) --start;
-      size_t end = tick + 1;
-      while (end < body.size() && (std::isalnum(static_cast<unsigned char>(body[end])) || body[end] == '_')) ++end;
-      Bits v;
-      if (start < tick && parse_literal(body.substr(start, end - start), n, v)) on_line.push_back(v);
-      pos = end;
-    }
-    if (on_line.empty()) {
-      in_table = false;
+  int line_no = 0, found = 0;
+  bool inside = false;
+  while (std::getline(in, line)) {
+    ++line_no;
+    int c, t;
+    size_t at = line.find("CODE ==");
+    if (at != std::string::npos) {
+      if (std::sscanf(line.c_str() + at, "CODE == %d && CHECK_TYPE == %d", &c, &t) != 2)
+        return fail("line " + std::to_string(line_no) + " does not parse");
+      inside = c == code && t == check_type;
       continue;
     }
-    if (!in_table) tables.emplace_back();
-    in_table = true;
-    for (auto& v : on_line) tables.back().push_back(v);
+    if (!inside || line.find("bp_logical =") == std::string::npos || line.find("default") != std::string::npos)
+      continue;
+    int index, width;
+    char digits[256];
+    if (std::sscanf(line.c_str(), " %d: bp_logical = %d'h%255[0-9a-fA-F_];", &index, &width, digits) != 3 ||
+        index < 0 || index >= kLogicals || !rows[index].empty() || !parse_hex(digits, width, n, rows[index]))
+      return fail("line " + std::to_string(line_no) + " does not parse");
+    ++found;
   }
-  // one table of 12 rows per check type, Z checks first
-  std::vector<std::vector<Bits>> sized;
-  for (auto& t : tables)
-    if (t.size() == size_t(kLogicals)) sized.push_back(t);
-  if (sized.size() != 2) {
-    char why[128];
-    std::snprintf(why, sizeof why, "expected 2 tables of 12 rows of %d bits, found %zu", n, sized.size());
-    return fail(why);
-  }
-  rows = sized[check_type];
+  if (found != kLogicals) return fail("found " + std::to_string(found) + " rows for the build, expected 12");
   return true;
 }
 
