@@ -6,16 +6,16 @@
 `include "cq_bp_lane_defs.vh"
 
 module cq_bp_check_lane (
-    input  wire                                         clk,
+    input  wire                                      clk,
     // stage 1: old posteriors and old state of one detector
-    input  wire [`CQ_BP_POSITIONS*`CQ_BP_POST_W-1:0]    post_old,
-    input  wire [                 `CQ_BP_STATE_W-1:0]   state_old,
-    input  wire                                         delta,
-    input  wire [               `CQ_BP_POSITIONS-1:0]   present,
-    input  wire [                                3:0]   scale_k,
+    input  wire [`CQ_BP_POSITIONS*`CQ_BP_POST_W-1:0] post_old,
+    input  wire [                `CQ_BP_STATE_W-1:0] state_old,
+    input  wire                                      delta,
+    input  wire [              `CQ_BP_POSITIONS-1:0] present,
+    input  wire [                               3:0] scale_k,
     // stage 4: new state and new messages
-    output wire [                 `CQ_BP_STATE_W-1:0]   state_new,
-    output wire [`CQ_BP_POSITIONS*`CQ_BP_MSG_W-1:0]     msg_new
+    output wire [                `CQ_BP_STATE_W-1:0] state_new,
+    output wire [ `CQ_BP_POSITIONS*`CQ_BP_MSG_W-1:0] msg_new
 );
 
   // verilog_format: off
@@ -69,12 +69,13 @@ module cq_bp_check_lane (
     for (position = 0; position < POSITIONS; position = position + 1) begin : g_var
       localparam [IDX_W-1:0] POSITION = position;
       wire [MSG_W-1:0] msg_old = position_msg(POSITION, state_old, parity_old);
-      wire [SUM_W-1:0] post_ext = {{(SUM_W - POST_W) {post_old[position*POST_W+POST_W-1]}},
-                                   post_old[position*POST_W+:POST_W]};
+      wire [SUM_W-1:0] post_ext = {
+        {(SUM_W - POST_W) {post_old[position*POST_W+POST_W-1]}}, post_old[position*POST_W+:POST_W]
+      };
       wire [SUM_W-1:0] msg_ext = {{(SUM_W - MSG_W) {msg_old[MSG_W-1]}}, msg_old};
       wire [SUM_W-1:0] diff = post_ext - msg_ext;
       wire [SUM_W-1:0] diff_abs = diff[SUM_W-1] ? -diff : diff;
-      wire             saturate = |diff_abs[SUM_W-1:MAG_W];
+      wire saturate = |diff_abs[SUM_W-1:MAG_W];
 
       // absent positions enter as +31
       assign var_sign[position] = present[position] & diff[SUM_W-1];
@@ -110,13 +111,9 @@ module cq_bp_check_lane (
       high_min1 = high[0+:MAG_W];
       high_min2 = high[MAG_W+:MAG_W];
       if (low_min1 <= high_min1) begin
-        merge = {
-          low[2*MAG_W+:IDX_W], (low_min2 <= high_min1) ? low_min2 : high_min1, low_min1
-        };
+        merge = {low[2*MAG_W+:IDX_W], (low_min2 <= high_min1) ? low_min2 : high_min1, low_min1};
       end else begin
-        merge = {
-          high[2*MAG_W+:IDX_W], (high_min2 <= low_min1) ? high_min2 : low_min1, high_min1
-        };
+        merge = {high[2*MAG_W+:IDX_W], (high_min2 <= low_min1) ? high_min2 : low_min1, high_min1};
       end
     end
   endfunction
@@ -131,13 +128,18 @@ module cq_bp_check_lane (
       localparam [IDX_W-1:0] LOW = 2 * pair;
       localparam [IDX_W-1:0] HIGH = 2 * pair + 1;
       assign level1[pair*NODE_W+:NODE_W] = merge(
-          {LOW, MAG_MAX, var_mag_reg[LOW*MAG_W+:MAG_W]},
-          {HIGH, MAG_MAX, var_mag_reg[HIGH*MAG_W+:MAG_W]}
+          {
+            LOW, MAG_MAX, var_mag_reg[LOW*MAG_W+:MAG_W]
+          },
+          {
+            HIGH, MAG_MAX, var_mag_reg[HIGH*MAG_W+:MAG_W]
+          }
       );
     end
     for (pair = 0; pair < 2; pair = pair + 1) begin : g_level2
-      assign level2[pair*NODE_W+:NODE_W] =
-          merge(level1[(2*pair)*NODE_W+:NODE_W], level1[(2*pair+1)*NODE_W+:NODE_W]);
+      assign level2[pair*NODE_W+:NODE_W] = merge(
+          level1[(2*pair)*NODE_W+:NODE_W], level1[(2*pair+1)*NODE_W+:NODE_W]
+      );
     end
   endgenerate
 
@@ -156,19 +158,19 @@ module cq_bp_check_lane (
   // ==========================================================================
   // Stage 3: scaled magnitudes
   // ==========================================================================
-  // k is at most 8, so k * 31 fits eight bits.
+  // k is at most 8, so k * 31 fits eight bits and the top bit of each
+  // product is always zero.
 
-  // The top bit of each product is always zero.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MAG_W+3:0] scaled1 = scale_k * min_node_reg[0+:MAG_W];
-  wire [MAG_W+3:0] scaled2 = scale_k * min_node_reg[MAG_W+:MAG_W];
+  wire [  MAG_W+3:0] scaled1 = scale_k * min_node_reg[0+:MAG_W];
+  wire [  MAG_W+3:0] scaled2 = scale_k * min_node_reg[MAG_W+:MAG_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg  [STATE_W-1:0] state_reg;
   reg                parity_reg;
 
   always @(posedge clk) begin
-    state_reg  <= {min_node_reg[2*MAG_W+:IDX_W], scaled2[3+:MAG_W], scaled1[3+:MAG_W], min_sign_reg};
+    state_reg <= {min_node_reg[2*MAG_W+:IDX_W], scaled2[3+:MAG_W], scaled1[3+:MAG_W], min_sign_reg};
     parity_reg <= min_parity_reg;
   end
 

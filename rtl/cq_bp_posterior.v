@@ -10,19 +10,19 @@ module cq_bp_posterior #(
     parameter integer CHECK_TYPE = 0,
     parameter integer W          = `CQ_BP_W_DEFAULT(CODE)
 ) (
-    input  wire                                                      clk,
-    input  wire                                                      rst_n,
+    input  wire                                                         clk,
+    input  wire                                                         rst_n,
     // messages of round in_round from the check lanes
-    input  wire                                                      in_valid,
-    input  wire [                                `CQ_BP_RNW(W)-1:0]  in_round,
-    input  wire                                                      in_edge6,
+    input  wire                                                         in_valid,
+    input  wire [                                    `CQ_BP_RNW(W)-1:0] in_round,
+    input  wire                                                         in_edge6,
     input  wire [`CQ_BP_CHECKS(CODE)*`CQ_BP_POSITIONS*`CQ_BP_MSG_W-1:0] msg,
-    input  wire [                                 `CQ_BP_LLR_W-1:0]  llr_data,
-    input  wire [                                 `CQ_BP_LLR_W-1:0]  llr_meas,
+    input  wire [                                     `CQ_BP_LLR_W-1:0] llr_data,
+    input  wire [                                     `CQ_BP_LLR_W-1:0] llr_meas,
     // posterior word of the round before
-    output wire                                                      out_valid,
-    output wire [                                `CQ_BP_RNW(W)-1:0]  out_round,
-    output wire [`CQ_BP_ROUND_VARS(CODE)*`CQ_BP_POST_W-1:0]          out_post
+    output wire                                                         out_valid,
+    output wire [                                    `CQ_BP_RNW(W)-1:0] out_round,
+    output wire [            `CQ_BP_ROUND_VARS(CODE)*`CQ_BP_POST_W-1:0] out_post
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -72,7 +72,7 @@ module cq_bp_posterior #(
   // round of the lanes.
 
   wire [N*POST_W-1:0] data_post;
-  reg  [N*POST_W-1:0] data_post_reg;
+  reg [N*POST_W-1:0] data_post_reg;
 
   genvar qubit;
   generate
@@ -84,10 +84,13 @@ module cq_bp_posterior #(
       localparam integer EDGE1 = bp_qubit_edge(qubit, 1);
       localparam integer EDGE2 = bp_qubit_edge(qubit, 2);
 
-      wire [SUM_W-1:0] sum = llr_data_ext +
-          msg_ext(msg[(CHECK0*POSITIONS+EDGE0)*MSG_W+:MSG_W]) +
-          msg_ext(msg[(CHECK1*POSITIONS+EDGE1)*MSG_W+:MSG_W]) +
-          msg_ext(msg[(CHECK2*POSITIONS+EDGE2)*MSG_W+:MSG_W]);
+      wire [SUM_W-1:0] sum = llr_data_ext + msg_ext(
+          msg[(CHECK0*POSITIONS+EDGE0)*MSG_W+:MSG_W]
+      ) + msg_ext(
+          msg[(CHECK1*POSITIONS+EDGE1)*MSG_W+:MSG_W]
+      ) + msg_ext(
+          msg[(CHECK2*POSITIONS+EDGE2)*MSG_W+:MSG_W]
+      );
 
       assign data_post[qubit*POST_W+:POST_W] = clamp_post(sum);
     end
@@ -115,8 +118,9 @@ module cq_bp_posterior #(
         {(SUM_W - PART_W) {meas_partial_reg[check*PART_W+PART_W-1]}},
         meas_partial_reg[check*PART_W+:PART_W]
       };
-      wire [SUM_W-1:0] edge6 = in_edge6 ? msg_ext(msg[(check*POSITIONS+6)*MSG_W+:MSG_W]) :
-          {SUM_W{1'b0}};
+      wire [SUM_W-1:0] edge6 = in_edge6 ? msg_ext(
+          msg[(check*POSITIONS+6)*MSG_W+:MSG_W]
+      ) : {SUM_W{1'b0}};
 
       assign meas_partial[check*PART_W+:PART_W] = partial[PART_W-1:0];
       assign meas_post[check*POST_W+:POST_W]    = clamp_post(partial_ext + edge6);
@@ -127,11 +131,11 @@ module cq_bp_posterior #(
   // Registers
   // ==========================================================================
 
-  reg [   RNW-1:0] out_round_reg;
-  reg              out_valid_reg;
-  reg [V*POST_W-1:0] out_post_reg;
+  reg  [     RNW-1:0] out_round_reg;
+  reg                 out_valid_reg;
+  reg  [V*POST_W-1:0] out_post_reg;
 
-  wire             word_done = in_valid && in_round != {RNW{1'b0}};
+  wire                word_done = in_valid && in_round != {RNW{1'b0}};
 
   always @(posedge clk) begin
     if (in_valid) begin

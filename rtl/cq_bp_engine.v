@@ -1,0 +1,386 @@
+// ============================================================================
+// cq_bp_engine.v : flooding normalized min-sum BP over one window
+// ============================================================================
+
+`include "cq_bp_defs.vh"
+`include "cq_bp_lane_defs.vh"
+
+module cq_bp_engine #(
+    parameter integer CODE       = 0,
+    parameter integer CHECK_TYPE = 0,
+    parameter integer W          = `CQ_BP_W_DEFAULT(CODE)
+) (
+    input  wire                                             clk,
+    input  wire                                             rst_n,
+    // window detectors
+    input  wire                                             det_we,
+    input  wire [                         `CQ_BP_RW(W)-1:0] det_round,
+    input  wire [                  `CQ_BP_CHECKS(CODE)-1:0] det_bits,
+    // window settings, steady from start to the next start
+    input  wire                                             start,
+    input  wire [                        `CQ_BP_RNW(W)-1:0] rounds,
+    input  wire                                             final_window,
+    input  wire [                         `CQ_BP_LLR_W-1:0] llr_data,
+    input  wire [                         `CQ_BP_LLR_W-1:0] llr_meas,
+    input  wire [                        `CQ_BP_ITER_W-1:0] limit,
+    input  wire [                       `CQ_BP_SCALE_W-1:0] scale,
+    // result
+    output wire                                             busy,
+    output wire                                             done,
+    output wire                                             converged,
+    output wire [                        `CQ_BP_ITER_W-1:0] iterations,
+    output wire [            W*`CQ_BP_ROUND_VARS(CODE)-1:0] decisions,
+    output wire [                W*`CQ_BP_CHECKS(CODE)-1:0] detectors,
+    // posterior reads while idle
+    input  wire                                             post_rd_en,
+    input  wire [                         `CQ_BP_RW(W)-1:0] post_rd_round,
+    output wire [`CQ_BP_ROUND_VARS(CODE)*`CQ_BP_POST_W-1:0] post_rd_data
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cq_bp_code.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // verilog_format: off
+  localparam integer M         = BP_CHECKS;
+  localparam integer N         = BP_QUBITS;
+  localparam integer V         = BP_ROUND_VARS;
+  localparam integer RW        = `CQ_BP_RW(W);
+  localparam integer RNW       = `CQ_BP_RNW(W);
+  localparam integer ITER_W    = `CQ_BP_ITER_W;
+  localparam integer POST_W    = `CQ_BP_POST_W;
+  localparam integer LLR_W     = `CQ_BP_LLR_W;
+  localparam integer MSG_W     = `CQ_BP_MSG_W;
+  localparam integer POSITIONS = `CQ_BP_POSITIONS;
+  localparam integer STATE_W   = `CQ_BP_STATE_W;
+  localparam integer WORD_W    = V * POST_W;
+  localparam integer STAGES    = 4;
+  localparam [RNW-1:0] FLUSH_ROUND = W[RNW-1:0];
+  localparam [RNW-1:0] LAST_ROUND  = FLUSH_ROUND - 1'b1;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+  // Each iteration issues rounds 0 .. W-1 and one flush round W, which
+  // completes the measurement variables of round W-1. The next iteration,
+  // or done, follows the convergence result of round W-1.
+
+  reg               busy_reg;
+  reg               issue_reg;
+  reg  [   RNW-1:0] issue_round_reg;
+  reg               first_reg;
+  reg  [ITER_W-1:0] iter_reg;
+  reg               mismatch_reg;
+  reg               done_reg;
+  reg               converged_reg;
+  reg  [ITER_W-1:0] iterations_reg;
+
+  wire              word_valid;
+  wire [   RNW-1:0] word_round;
+  wire              round_mismatch;
+
+  wire              iter_end = word_valid && word_round == LAST_ROUND;
+  wire              mismatch_all = mismatch_reg | round_mismatch;
+  wire              bp_end = !mismatch_all || iter_reg >= limit;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg        <= 1'b0;
+      issue_reg       <= 1'b0;
+      issue_round_reg <= {RNW{1'b0}};
+      first_reg       <= 1'b0;
+      iter_reg        <= {ITER_W{1'b0}};
+      mismatch_reg    <= 1'b0;
+      done_reg        <= 1'b0;
+      converged_reg   <= 1'b0;
+      iterations_reg  <= {ITER_W{1'b0}};
+    end else begin
+      done_reg <= 1'b0;
+
+      if (issue_reg) begin
+        if (issue_round_reg == FLUSH_ROUND) issue_reg <= 1'b0;
+        issue_round_reg <= issue_round_reg + 1'b1;
+      end
+
+      if (word_valid) mismatch_reg <= mismatch_all;
+
+      if (start && !busy_reg) begin
+        busy_reg        <= 1'b1;
+        issue_reg       <= 1'b1;
+        issue_round_reg <= {RNW{1'b0}};
+        first_reg       <= 1'b1;
+        iter_reg        <= {{(ITER_W - 1) {1'b0}}, 1'b1};
+        mismatch_reg    <= 1'b0;
+      end else if (iter_end && bp_end) begin
+        busy_reg       <= 1'b0;
+        done_reg       <= 1'b1;
+        converged_reg  <= !mismatch_all;
+        iterations_reg <= iter_reg;
+      end else if (iter_end) begin
+        issue_reg       <= 1'b1;
+        issue_round_reg <= {RNW{1'b0}};
+        first_reg       <= 1'b0;
+        iter_reg        <= iter_reg + 1'b1;
+        mismatch_reg    <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Round pipeline
+  // ==========================================================================
+  // Stage 0 reads the RAMs, stage 1 forms the variable messages, stage 2
+  // takes the minima, stage 3 scales them and stage 4 holds the new check
+  // states, which are written back and summed into posteriors.
+
+  reg [STAGES-1:0] pipe_valid_reg;
+  reg [STAGES*RNW-1:0] pipe_round_reg;
+  reg pipe_first_reg;
+  reg [2:0] pipe_present_reg;
+
+  wire [RNW-1:0] round1 = pipe_round_reg[0+:RNW];
+  wire [RNW-1:0] round4 = pipe_round_reg[(STAGES-1)*RNW+:RNW];
+  wire valid1 = pipe_valid_reg[0];
+  wire valid4 = pipe_valid_reg[STAGES-1];
+
+  // Data positions exist in rounds below R, position 6 from round 1 and
+  // position 7 where m(u, c) is a window variable.
+  wire [2:0] issue_present = {
+    {1'b0, issue_round_reg} + final_window < {1'b0, rounds},
+    issue_round_reg != {RNW{1'b0}} && issue_round_reg < rounds,
+    issue_round_reg < rounds
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_valid_reg <= {STAGES{1'b0}};
+    end else begin
+      pipe_valid_reg <= {pipe_valid_reg[STAGES-2:0], issue_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    pipe_round_reg   <= {pipe_round_reg[(STAGES-1)*RNW-1:0], issue_round_reg};
+    pipe_first_reg   <= first_reg;
+    pipe_present_reg <= issue_present;
+  end
+
+  // ==========================================================================
+  // RAMs
+  // ==========================================================================
+  // Iteration 1 takes the channel LLRs and zero messages, so it reads
+  // neither RAM and their contents after reset never matter.
+
+  wire                 engine_re = issue_reg && !first_reg && issue_round_reg < FLUSH_ROUND;
+  wire                 post_re = busy_reg ? engine_re : post_rd_en;
+  wire [       RW-1:0] post_raddr = busy_reg ? issue_round_reg[RW-1:0] : post_rd_round;
+  wire [   WORD_W-1:0] post_rdata;
+  wire [   WORD_W-1:0] word_post;
+
+  wire [M*STATE_W-1:0] state_rdata;
+  wire [M*STATE_W-1:0] state_new;
+  wire                 state_we = valid4 && round4 < FLUSH_ROUND;
+
+  cq_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(W),
+      .HOLD (0)
+  ) u_post_ram (
+      .clk  (clk),
+      .re   (post_re),
+      .raddr(post_raddr),
+      .rdata(post_rdata),
+      .we   (word_valid),
+      .waddr(word_round[RW-1:0]),
+      .wdata(word_post)
+  );
+
+  cq_ram_1r1w #(
+      .WIDTH(M * STATE_W),
+      .DEPTH(W),
+      .HOLD (0)
+  ) u_state_ram (
+      .clk  (clk),
+      .re   (engine_re),
+      .raddr(issue_round_reg[RW-1:0]),
+      .rdata(state_rdata),
+      .we   (state_we),
+      .waddr(round4[RW-1:0]),
+      .wdata(state_new)
+  );
+
+  assign post_rd_data = post_rdata;
+
+  // ==========================================================================
+  // Detectors
+  // ==========================================================================
+
+  reg [W*M-1:0] delta_reg;
+
+  genvar round;
+  generate
+    for (round = 0; round < W; round = round + 1) begin : g_delta
+      always @(posedge clk) begin
+        if (det_we && det_round == round) delta_reg[round*M+:M] <= det_bits;
+      end
+    end
+  endgenerate
+
+  function [M-1:0] delta_row;
+    input [W*M-1:0] deltas;
+    input [RNW-1:0] index;
+    integer row;
+    begin
+      delta_row = {M{1'b0}};
+      for (row = 0; row < W; row = row + 1) begin
+        if (index == row[RNW-1:0]) delta_row = deltas[row*M+:M];
+      end
+    end
+  endfunction
+
+  assign detectors = delta_reg;
+
+  // ==========================================================================
+  // Stage 1 inputs
+  // ==========================================================================
+  // Position 6 of round u is m(u-1, c), which came with the word of the
+  // round before, so the measurement part of each word is kept a cycle.
+
+  wire [POST_W-1:0] llr_data_post = {{(POST_W - LLR_W) {1'b0}}, llr_data};
+  wire [POST_W-1:0] llr_meas_post = {{(POST_W - LLR_W) {1'b0}}, llr_meas};
+  wire [  WORD_W-1:0] post_old = pipe_first_reg ? {{M{llr_meas_post}}, {N{llr_data_post}}} :
+      post_rdata;
+  wire [M*STATE_W-1:0] state_old = pipe_first_reg ? {(M * STATE_W) {1'b0}} : state_rdata;
+  wire [M-1:0] delta1 = delta_row(delta_reg, round1);
+
+  reg [M*POST_W-1:0] prev_meas_reg;
+
+  always @(posedge clk) begin
+    if (valid1) prev_meas_reg <= post_old[N*POST_W+:M*POST_W];
+  end
+
+  reg [3:0] scale_k_reg;
+
+  always @(posedge clk) begin
+    scale_k_reg <= 4'd8 - {1'b0, scale};
+  end
+
+  // ==========================================================================
+  // Check lanes
+  // ==========================================================================
+
+  wire [M*POSITIONS*MSG_W-1:0] msg;
+
+  genvar check;
+  genvar position;
+  generate
+    for (check = 0; check < M; check = check + 1) begin : g_lane
+      wire [POSITIONS*POST_W-1:0] lane_post;
+
+      for (position = 0; position < 6; position = position + 1) begin : g_data
+        localparam integer QUBIT = bp_edge_qubit(check, position);
+        assign lane_post[position*POST_W+:POST_W] = post_old[QUBIT*POST_W+:POST_W];
+      end
+      assign lane_post[6*POST_W+:POST_W] = prev_meas_reg[check*POST_W+:POST_W];
+      assign lane_post[7*POST_W+:POST_W] = post_old[(N+check)*POST_W+:POST_W];
+
+      cq_bp_check_lane u_lane (
+          .clk      (clk),
+          .post_old (lane_post),
+          .state_old(state_old[check*STATE_W+:STATE_W]),
+          .delta    (delta1[check]),
+          .present  ({pipe_present_reg[2:1], {6{pipe_present_reg[0]}}}),
+          .scale_k  (scale_k_reg),
+          .state_new(state_new[check*STATE_W+:STATE_W]),
+          .msg_new  (msg[check*POSITIONS*MSG_W+:POSITIONS*MSG_W])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Posteriors
+  // ==========================================================================
+
+  wire edge6_present = round4 != {RNW{1'b0}} && round4 < rounds;
+
+  cq_bp_posterior #(
+      .CODE      (CODE),
+      .CHECK_TYPE(CHECK_TYPE),
+      .W         (W)
+  ) u_posterior (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid4),
+      .in_round (round4),
+      .in_edge6 (edge6_present),
+      .msg      (msg),
+      .llr_data (llr_data),
+      .llr_meas (llr_meas),
+      .out_valid(word_valid),
+      .out_round(word_round),
+      .out_post (word_post)
+  );
+
+  // ==========================================================================
+  // Decisions and convergence
+  // ==========================================================================
+  // Variables outside the window decide 0. The measurement decisions of the
+  // word before stand for position 6.
+
+  wire           word_in_window = word_round < rounds;
+  wire           word_meas_in_window = word_round + final_window < rounds;
+  wire [  V-1:0] word_decision;
+  reg  [  M-1:0] prev_meas_decision_reg;
+  reg  [W*V-1:0] decision_reg;
+
+  genvar var_index;
+  generate
+    for (var_index = 0; var_index < V; var_index = var_index + 1) begin : g_decision
+      assign word_decision[var_index] = word_post[var_index*POST_W+POST_W-1] &
+          (var_index < N ? word_in_window : word_meas_in_window);
+    end
+
+    for (round = 0; round < W; round = round + 1) begin : g_decision_round
+      always @(posedge clk) begin
+        if (word_valid && word_round == round) decision_reg[round*V+:V] <= word_decision;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (word_valid) prev_meas_decision_reg <= word_decision[N+:M];
+  end
+
+  wire [M-1:0] word_delta = delta_row(delta_reg, word_round);
+  wire [M-1:0] prev_meas_decision = (word_round != {RNW{1'b0}}) ? prev_meas_decision_reg :
+      {M{1'b0}};
+  wire [M-1:0] syndrome_miss;
+
+  generate
+    for (check = 0; check < M; check = check + 1) begin : g_syndrome
+      wire [5:0] data_decision;
+
+      for (position = 0; position < 6; position = position + 1) begin : g_data
+        localparam integer QUBIT = bp_edge_qubit(check, position);
+        assign data_decision[position] = word_decision[QUBIT];
+      end
+
+      assign syndrome_miss[check] = word_delta[check] ^ (^data_decision) ^
+          prev_meas_decision[check] ^ word_decision[N+check];
+    end
+  endgenerate
+
+  assign round_mismatch = word_valid && word_in_window && (|syndrome_miss);
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign busy           = busy_reg;
+  assign done           = done_reg;
+  assign converged      = converged_reg;
+  assign iterations     = iterations_reg;
+  assign decisions      = decision_reg;
+
+endmodule
