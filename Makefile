@@ -454,6 +454,102 @@ elab-asap7: $(MACRO_STUBS)
 	  || { cat $(ELAB_DIR)/asap7.log; exit 1; }
 
 # ============================================================================
+# BP+OSD lint and synthesis lint
+# ============================================================================
+# The BP+OSD decoder has its own top and file lists. Every build is linted
+# and elaborated at both codes and both check types, and the asap7 view at
+# the default build.
+BPOSD_TOP        := cq_bposd
+BPOSD_LIST       := rtl/cq_bposd.f
+BPOSD_ASAP7_LIST := rtl/cq_bposd_asap7.f
+BPOSD_BUILDS     := bp_c0_z bp_c0_x bp_c1_z bp_c1_x
+PARAMS_bp_c0_z   := CODE=0 CHECK_TYPE=0
+PARAMS_bp_c0_x   := CODE=0 CHECK_TYPE=1
+PARAMS_bp_c1_z   := CODE=1 CHECK_TYPE=0
+PARAMS_bp_c1_x   := CODE=1 CHECK_TYPE=1
+PARAMS_bp_asap7  := $(PARAMS_bp_c0_z)
+
+.PHONY: lint-bposd elab-bposd lint-verilator-bp_asap7 lint-slang-bp_asap7 elab-bp_asap7 \
+        $(BPOSD_BUILDS:%=lint-v2005-%) $(BPOSD_BUILDS:%=lint-verilator-%) $(BPOSD_BUILDS:%=lint-slang-%) \
+        $(BPOSD_BUILDS:%=elab-%)
+
+lint: lint-bposd
+elab: elab-bposd
+
+lint-bposd: $(BPOSD_BUILDS:%=lint-v2005-%) $(BPOSD_BUILDS:%=lint-verilator-%) $(BPOSD_BUILDS:%=lint-slang-%) \
+            lint-verilator-bp_asap7 lint-slang-bp_asap7
+elab-bposd: $(BPOSD_BUILDS:%=elab-%) elab-bp_asap7
+
+$(BPOSD_BUILDS:%=lint-v2005-%): lint-v2005-%:
+	$(call require_tools,$(IVERILOG))
+	$(call require_files,$(BPOSD_LIST))
+	@mkdir -p $(LINT_DIR)
+	@echo "verilog-2005 elaboration $* ($(PARAMS_$*))"
+	@$(IVERILOG) -g2005 -o /dev/null -s $(BPOSD_TOP) -I rtl $(addprefix -P$(BPOSD_TOP).,$(PARAMS_$*)) \
+	  $$(grep '^rtl/.*\.v$$' $(BPOSD_LIST)) > $(LINT_DIR)/v2005_$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/v2005_$*.log; exit 1; }
+
+$(BPOSD_BUILDS:%=lint-verilator-%): lint-verilator-%:
+	$(call require_tools,$(VERILATOR))
+	$(call require_files,$(BPOSD_LIST) $(VERILATOR_WAIVERS))
+	@mkdir -p $(LINT_DIR)
+	@echo "verilator lint $* ($(PARAMS_$*))"
+	@$(VERILATOR) --lint-only -Wall --top-module $(BPOSD_TOP) $(VERILATOR_WAIVERS) \
+	  $(addprefix -G,$(PARAMS_$*)) -f $(BPOSD_LIST) > $(LINT_DIR)/verilator_$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/verilator_$*.log; exit 1; }
+
+$(BPOSD_BUILDS:%=lint-slang-%): lint-slang-%:
+	$(call require_tools,$(SLANG))
+	$(call require_files,$(BPOSD_LIST) $(SLANG_WAIVERS))
+	@mkdir -p $(LINT_DIR)
+	@echo "slang $* ($(PARAMS_$*))"
+	@$(SLANG) --quiet -Werror --top $(BPOSD_TOP) -f $(SLANG_WAIVERS) $(addprefix -G ,$(PARAMS_$*)) \
+	  -f $(BPOSD_LIST) > $(LINT_DIR)/slang_$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/slang_$*.log; exit 1; }
+
+lint-verilator-bp_asap7: $(MACRO_STUBS)
+	$(call require_tools,$(VERILATOR))
+	$(call require_files,$(BPOSD_ASAP7_LIST) $(VERILATOR_WAIVERS))
+	$(call require_macros)
+	@mkdir -p $(LINT_DIR)
+	@echo "verilator lint BP+OSD asap7 view ($(PARAMS_bp_asap7))"
+	@$(VERILATOR) --lint-only -Wall --top-module $(BPOSD_TOP) $(VERILATOR_WAIVERS) \
+	  $(addprefix -G,$(PARAMS_bp_asap7)) -f $(BPOSD_ASAP7_LIST) $(MACRO_STUBS) \
+	  > $(LINT_DIR)/verilator_bp_asap7.log 2>&1 \
+	  || { cat $(LINT_DIR)/verilator_bp_asap7.log; exit 1; }
+
+lint-slang-bp_asap7: $(MACRO_STUBS)
+	$(call require_tools,$(SLANG))
+	$(call require_files,$(BPOSD_ASAP7_LIST) $(SLANG_WAIVERS))
+	$(call require_macros)
+	@mkdir -p $(LINT_DIR)
+	@echo "slang BP+OSD asap7 view ($(PARAMS_bp_asap7))"
+	@$(SLANG) --quiet -Werror --top $(BPOSD_TOP) -f $(SLANG_WAIVERS) $(addprefix -G ,$(PARAMS_bp_asap7)) \
+	  -f $(BPOSD_ASAP7_LIST) $(MACRO_STUBS) > $(LINT_DIR)/slang_bp_asap7.log 2>&1 \
+	  || { cat $(LINT_DIR)/slang_bp_asap7.log; exit 1; }
+
+$(BPOSD_BUILDS:%=elab-%): elab-%:
+	$(call require_tools,$(SYNTH))
+	$(call require_files,$(BPOSD_LIST))
+	@mkdir -p $(ELAB_DIR)
+	@echo "synthesis lint $* ($(PARAMS_$*))"
+	@$(SYNTH_LINT) --top $(BPOSD_TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(BPOSD_LIST) \
+	  > $(ELAB_DIR)/$*.log 2>&1 \
+	  || { cat $(ELAB_DIR)/$*.log; exit 1; }
+
+elab-bp_asap7: $(MACRO_STUBS)
+	$(call require_tools,$(SYNTH))
+	$(call require_macros)
+	$(call require_files,$(BPOSD_ASAP7_LIST))
+	@mkdir -p $(ELAB_DIR)
+	@echo "synthesis lint BP+OSD asap7 view ($(PARAMS_bp_asap7)), macros as black boxes"
+	@$(SYNTH_LINT) --top $(BPOSD_TOP) $(addprefix -G ,$(PARAMS_bp_asap7)) -f $(BPOSD_ASAP7_LIST) \
+	  $(SYNTH_LINT_MODEL) $(MACRO_STUBS) \
+	  $(addprefix $(SYNTH_LINT_BLACKBOX) ,$(ASAP7_MACROS)) \
+	  > $(ELAB_DIR)/bp_asap7.log 2>&1 \
+	  || { cat $(ELAB_DIR)/bp_asap7.log; exit 1; }
+
+# ============================================================================
 # Synthesis
 # ============================================================================
 SYNTH_DIR     := $(BUILD_DIR)/synth
