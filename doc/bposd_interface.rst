@@ -109,9 +109,11 @@ and the word stays stable until accepted. A held ``m_frame`` finally holds
 The register map is given in the following table. Reads and writes complete
 in one access phase (``pready`` high). An access to an address not in the
 table, or a write of a value that the table marks as refused, answers with
-``pslverr`` and changes nothing. Writes to read-only registers are ignored
-without error. ``pstrb`` is ignored and every write is a full word. Bits not
-listed read as zero.
+``pslverr`` and changes nothing. An address whose two low bits are not zero
+is not in the table. Writes to read-only registers are ignored without
+error. ``pstrb`` is ignored and every write is a full word. Bits not listed
+are ignored on writes and read as zero, so the refusal tests of LLR and
+SCALE look only at their own fields.
 
 ====== ================= ===== ============ =======================================
 Offset Name              Type  Reset        Fields
@@ -150,7 +152,10 @@ Offset Name              Type  Reset        Fields
 ``I_MAX`` is 34 at ``CODE = 0`` and 63 at ``CODE = 1``. ``irq`` is high while
 any ERRORS bit is set together with its IRQ_ENABLE bit. Segment counters and
 the decode error bit count a segment when its status beat is accepted, and
-the protocol bit is set when the closing beat is accepted. Counters are 32
+the protocol bit is set when the closing beat is accepted. The decode bit is
+set by a segment with any of reason bits 16 to 19, and CNT_INVALID counts
+every segment whose valid bit is clear, protocol reason included. A counter
+or error bit reads its new value from the cycle after its event. Counters are 32
 bits and wrap. An error event in the same cycle as a write of one to its
 ERRORS bit leaves the bit set. A counter event in the same cycle as a write
 to CNT_CLEAR is not counted. A read of CNT_CLEAR returns 0.

@@ -506,7 +506,7 @@ Signal               Dir   Width      Meaning
 ``det_bits``         in    M          detector values, carry applied
 ``start``            in    1          start BP after the load
 ``rounds``           in    RNW        ``R``
-``final``            in    1          final window
+``final_window``     in    1          final window
 ``llr_data``         in    7          channel LLR, data
 ``llr_meas``         in    7          channel LLR, measurement
 ``limit``            in    6          iteration limit
@@ -515,7 +515,8 @@ Signal               Dir   Width      Meaning
 ``done``             out   1          BP ended
 ``converged``        out   1          valid from ``done`` to the next ``start``
 ``iterations``       out   6          valid from ``done`` to the next ``start``
-``decisions``        out   W*V        ``x(v)``, zero for non-window variables
+``decisions``        out   W*V        ``x(v)``, zero for non-window variables,
+                                      held from ``done`` to the next ``start``
 ``detectors``        out   W*M        ``delta``
 ``post_rd_en``       in    1          OSD read of a posterior word, only while idle
 ``post_rd_round``    in    RW         local round
@@ -534,7 +535,7 @@ Signal               Dir   Width      Meaning
 ==================== ===== ========== ===================================================
 ``start``            in    1          start a scan, clears the row map
 ``rounds``           in    RNW        ``R``
-``final``            in    1          final window
+``final_window``     in    1          final window
 ``fill_valid``       out   1          one candidate taken
 ``fill_row``         out   3*ROWW     rows of its up to three detectors, entry 0 low
 ``fill_row_valid``   out   3          entry holds a detector
@@ -574,7 +575,7 @@ Signal               Dir   Width      Meaning
 ``start``            in    1          commit this window
 ``source``           in    1          0 engine decisions, 1 OSD solution stream
 ``rounds``           in    RNW        ``R``
-``final``            in    1          final window
+``final_window``     in    1          final window
 ``reasons``          in    5          invalid reason bits
 ``converged``        in    1          status field
 ``osd_ran``          in    1          status field
@@ -588,6 +589,12 @@ Signal               Dir   Width      Meaning
 ``carry``            out   M          carry for the next window's round 0
 ``busy``             out   1          beats waiting
 ==================== ===== ========== ===================================================
+
+With source 1 the commit unit folds the solution stream as it arrives, so
+``start`` can come before, during or after the stream, and the commit waits
+for ``sol_done``. The engine's ``decisions`` stay unchanged from the
+commit's ``start`` to its ``done``, because the next window cannot start
+before then.
 
 At the acceptance of each status beat the commit unit pulses ``ev_segment``
 with ``ev_valid``, ``ev_converged``, ``ev_osd_ran``, ``ev_reasons`` and
