@@ -177,6 +177,7 @@ module cq_bp_engine #(
   wire [       RW-1:0] post_raddr = busy_reg ? issue_round_reg[RW-1:0] : post_rd_round;
   wire [   WORD_W-1:0] post_rdata;
   wire [   WORD_W-1:0] word_post;
+  wire [   WORD_W-1:0] word_sum;
 
   wire [M*STATE_W-1:0] state_rdata;
   wire [M*STATE_W-1:0] state_new;
@@ -319,14 +320,14 @@ module cq_bp_engine #(
       .llr_meas (llr_meas),
       .out_valid(word_valid),
       .out_round(word_round),
-      .out_post (word_post)
+      .out_post (word_sum)
   );
 
   // ==========================================================================
   // Decisions and convergence
   // ==========================================================================
-  // Variables outside the window decide 0. The measurement decisions of the
-  // word before stand for position 6.
+  // Variables outside the window keep a zero posterior and decide 0. The
+  // measurement decisions of the word before stand for position 6.
 
   wire           word_in_window = word_round < rounds;
   wire           word_meas_in_window = word_round + final_window < rounds;
@@ -334,11 +335,14 @@ module cq_bp_engine #(
   reg  [  M-1:0] prev_meas_decision_reg;
   reg  [W*V-1:0] decision_reg;
 
+  assign word_post = word_sum & {
+    {(M * POST_W) {word_meas_in_window}}, {(N * POST_W) {word_in_window}}
+  };
+
   genvar var_index;
   generate
     for (var_index = 0; var_index < V; var_index = var_index + 1) begin : g_decision
-      assign word_decision[var_index] = word_post[var_index*POST_W+POST_W-1] &
-          (var_index < N ? word_in_window : word_meas_in_window);
+      assign word_decision[var_index] = word_post[var_index*POST_W+POST_W-1];
     end
 
     for (round = 0; round < W; round = round + 1) begin : g_decision_round
