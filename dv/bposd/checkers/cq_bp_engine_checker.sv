@@ -9,31 +9,31 @@ module cq_bp_engine_checker #(
     parameter integer CHECK_TYPE = 0,
     parameter integer W          = `CQ_BP_W_DEFAULT(CODE)
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
+    input logic                                 clk,
+    input logic                                 rst_n,
     // window control side
-    input logic                                   det_we,
-    input logic                                   start,
-    input logic [              `CQ_BP_RNW(W)-1:0] rounds,
-    input logic                                   final_window,
-    input logic [              `CQ_BP_ITER_W-1:0] limit,
-    input logic                                   busy,
-    input logic                                   done,
-    input logic                                   converged,
-    input logic [              `CQ_BP_ITER_W-1:0] iterations,
-    input logic [W*`CQ_BP_ROUND_VARS(CODE)-1:0]   decisions,
-    input logic [    W*`CQ_BP_CHECKS(CODE)-1:0]   detectors,
-    input logic                                   post_rd_en,
+    input logic                                 det_we,
+    input logic                                 start,
+    input logic [            `CQ_BP_RNW(W)-1:0] rounds,
+    input logic                                 final_window,
+    input logic [            `CQ_BP_ITER_W-1:0] limit,
+    input logic                                 busy,
+    input logic                                 done,
+    input logic                                 converged,
+    input logic [            `CQ_BP_ITER_W-1:0] iterations,
+    input logic [W*`CQ_BP_ROUND_VARS(CODE)-1:0] decisions,
+    input logic [    W*`CQ_BP_CHECKS(CODE)-1:0] detectors,
+    input logic                                 post_rd_en,
     // round pipeline and RAM ports
-    input logic                                   issue,
-    input logic [              `CQ_BP_RNW(W)-1:0] issue_round,
-    input logic                                   first_iteration,
-    input logic                                   ram_re,
-    input logic [               `CQ_BP_RW(W)-1:0] ram_raddr,
-    input logic                                   post_we,
-    input logic [               `CQ_BP_RW(W)-1:0] post_waddr,
-    input logic                                   state_we,
-    input logic [               `CQ_BP_RW(W)-1:0] state_waddr
+    input logic                                 issue,
+    input logic [            `CQ_BP_RNW(W)-1:0] issue_round,
+    input logic                                 first_iteration,
+    input logic                                 ram_re,
+    input logic [             `CQ_BP_RW(W)-1:0] ram_raddr,
+    input logic                                 post_we,
+    input logic [             `CQ_BP_RW(W)-1:0] post_waddr,
+    input logic                                 state_we,
+    input logic [             `CQ_BP_RW(W)-1:0] state_waddr
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -173,7 +173,7 @@ module cq_bp_engine_checker #(
   else $error("check state round %0d read before its write", ram_raddr);
 
   a_write_in_range :
-  assert property ((post_we |-> 32'(post_waddr) < W) and (state_we |-> 32'(state_waddr) < W));
+  assert property ((post_we |-> 32'(post_waddr) < W) and(state_we |-> 32'(state_waddr) < W));
 
   // ==========================================================================
   // Result
