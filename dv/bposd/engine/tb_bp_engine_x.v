@@ -87,9 +87,11 @@ module tb_bp_engine_x;
         @(posedge clk);
         det_we    <= 1'b1;
         det_round <= u;
+        // Icarus has no $urandom in Verilog-2005 mode.
         for (bit_index = 0; bit_index < M; bit_index = bit_index + 1) begin
-          det_bits[bit_index] <= (window != 0) && (window == 2 || u < 2) &&
-              ($random(seed) % 5 == 0);
+          // verilog_lint: waive invalid-system-task-function
+          draw = $random(seed);
+          det_bits[bit_index] <= (window != 0) && (window == 2 || u < 2) && (draw % 5 == 0);
         end
       end
       @(posedge clk);
