@@ -44,6 +44,7 @@ module tb_bp_engine_x;
   integer              window;
   integer              u;
   integer              bit_index;
+  integer              draw;
 
   always #1 clk = ~clk;
 
