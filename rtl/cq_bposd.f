@@ -3,6 +3,8 @@ rtl/cq_ram_1r1w.v
 rtl/cq_bp_regs.v
 rtl/cq_bp_ingest.v
 rtl/cq_bp_window.v
+rtl/cq_bp_check_lane.v
+rtl/cq_bp_posterior.v
 rtl/cq_bp_engine.v
 rtl/cq_osd_order.v
 rtl/cq_osd_elim.v
