@@ -37,15 +37,13 @@ test: $(BP_MODEL_TEST)
 
 # Long runs, outside CI
 accuracy: $(BP_MODEL_TEST)
-	$(BP_MODEL_TEST) accuracy 0 0 $(ACCURACY_CAP) $(ACCURACY_SECONDS)
-	$(BP_MODEL_TEST) accuracy 0 1 $(ACCURACY_CAP) $(ACCURACY_SECONDS)
+	$(BP_MODEL_TEST) accuracy 0 $(ACCURACY_CAP) $(ACCURACY_SECONDS)
 
 accuracy-code1: $(BP_MODEL_TEST)
-	$(BP_MODEL_TEST) accuracy 1 0 $(ACCURACY_CAP) $(ACCURACY_SECONDS)
-	$(BP_MODEL_TEST) accuracy 1 1 $(ACCURACY_CAP) $(ACCURACY_SECONDS)
+	$(BP_MODEL_TEST) accuracy 1 $(ACCURACY_CAP) $(ACCURACY_SECONDS)
 
 osd-limits: $(BP_MODEL_TEST)
-	$(BP_MODEL_TEST) osd-limits 3000
+	$(BP_MODEL_TEST) osd-limits 30000
 
 clean:
 	rm -rf $(BP_MODEL_BUILD)

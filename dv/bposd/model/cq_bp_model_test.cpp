@@ -646,39 +646,43 @@ Outcome decode_one(const Model& model, int rounds, double p, uint64_t seed) {
 }
 
 int run_accuracy(int argc, char** argv) {
-  // arguments: code type [max_experiments] [max_seconds]
+  // arguments: code [max_experiments] [max_seconds], both check types
   int code = argc > 2 ? std::atoi(argv[2]) : 0;
-  int type = argc > 3 ? std::atoi(argv[3]) : 0;
-  long cap = argc > 4 ? std::atol(argv[4]) : 2000000;
-  double seconds = argc > 5 ? std::atof(argv[5]) : 3600;
+  long cap = argc > 3 ? std::atol(argv[3]) : 2000000;
+  double seconds = argc > 4 ? std::atof(argv[4]) : 3600;
   const int rounds = 36, need = 100, chunk = 240;
   const double p = 0.01, target = 1.25;
-  Build b = default_build(code, type);
-  Model model(b);
-  auto begin = std::chrono::steady_clock::now();
-  uint64_t base = 0x5eed0000ull + uint64_t(code) * 0x1000000ull + uint64_t(type) * 0x100000000ull;
+  for (int type = 0; type < 2; ++type) {
+    Build b = default_build(code, type);
+    Model model(b);
+    auto begin = std::chrono::steady_clock::now();
+    uint64_t base = 0x5eed0000ull + uint64_t(code) * 0x1000000ull + uint64_t(type) * 0x100000000ull;
 
-  long done = 0, windowed = 0, reference = 0;
-  double elapsed = 0;
-  while (reference < need && done < cap && elapsed < seconds) {
-    std::vector<Outcome> out(chunk);
-    parallel_for(chunk, [&](int i) { out[i] = decode_one(model, rounds, p, base + uint64_t(done + i)); });
-    for (const auto& o : out) {
-      windowed += o.windowed_fail;
-      reference += o.reference_fail;
+    long done = 0, windowed = 0, reference = 0;
+    double elapsed = 0;
+    while (reference < need && done < cap && elapsed < seconds) {
+      std::vector<Outcome> out(chunk);
+      parallel_for(chunk, [&](int i) { out[i] = decode_one(model, rounds, p, base + uint64_t(done + i)); });
+      for (const auto& o : out) {
+        windowed += o.windowed_fail;
+        reference += o.reference_fail;
+      }
+      done += chunk;
+      elapsed = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+      if (done % (chunk * 20) == 0)
+        std::printf("  progress %s: %ld experiments, windowed %ld, reference %ld failures, %.0f s\n",
+                    name(b).c_str(), done, windowed, reference, elapsed);
+      std::fflush(stdout);
     }
-    done += chunk;
-    elapsed = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-    std::printf("  progress %s: %ld experiments, windowed %ld, reference %ld failures, %.0f s\n", name(b).c_str(),
-                done, windowed, reference, elapsed);
-    std::fflush(stdout);
+    double rw = double(windowed) / double(done), rr = double(reference) / double(done);
+    double ratio = reference ? double(windowed) / double(reference) : 0;
+    std::printf("  %s p = q = %.3f, %d rounds: %ld experiments, windowed %ld (%.3e), reference %ld (%.3e), "
+                "ratio %.3f, %.0f s\n",
+                name(b).c_str(), p, rounds, done, windowed, rw, reference, rr, ratio, elapsed);
+    check(reference >= need, fmt("%s reference failures %ld of the %d needed", name(b).c_str(), reference, need));
+    check(reference > 0 && ratio <= target,
+          fmt("%s windowed/reference ratio %.3f against %.2f", name(b).c_str(), ratio, target));
   }
-  double rw = double(windowed) / double(done), rr = double(reference) / double(done);
-  double ratio = reference ? double(windowed) / double(reference) : 0;
-  std::printf("  %s p = q = %.3f, %d rounds: %ld experiments, windowed %ld (%.3e), reference %ld (%.3e), ratio %.3f, %.0f s\n",
-              name(b).c_str(), p, rounds, done, windowed, rw, reference, rr, ratio, elapsed);
-  check(reference >= need, fmt("%s reference failures %ld of the %d needed", name(b).c_str(), reference, need));
-  check(reference > 0 && ratio <= target, fmt("%s windowed/reference ratio %.3f against %.2f", name(b).c_str(), ratio, target));
   return finish();
 }
 
