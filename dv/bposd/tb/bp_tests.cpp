@@ -1,0 +1,908 @@
+// ============================================================================
+// bp_tests.cpp : named BP+OSD top-level tests and the command line
+// ============================================================================
+#include <algorithm>
+#include <chrono>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "bp_bench.h"
+#include "bp_regs.h"
+
+namespace {
+
+// ============================================================================
+// Stimulus helpers
+// ============================================================================
+constexpr int kPaced = 400;  // one round per microsecond at 400 MHz
+
+uint64_t seed_of(const Options& options, uint64_t fallback) { return options.seed_given ? options.seed : fallback; }
+
+cqbp::Settings defaults(const Bench& bench, int limit = 0, bool osd = true) {
+  cqbp::Settings settings;
+  settings.limit = limit > 0 ? limit : bench.I_MAX();
+  settings.osd = osd;
+  return settings;
+}
+
+uint32_t ctrl_value(bool enable, bool osd) {
+  return (enable ? bpreg::kCtrlEnable : 0u) | (osd ? bpreg::kCtrlOsd : 0u);
+}
+
+// Writes the settings before any round is sent
+void write_settings(Bench& bench, const cqbp::Settings& settings) {
+  bench.apb_write(bpreg::kLlr, bpreg::llr_value(settings.llr_data, settings.llr_meas));
+  bench.apb_write(bpreg::kIterLimit, static_cast<uint32_t>(settings.limit));
+  bench.apb_write(bpreg::kScale, static_cast<uint32_t>(settings.scale));
+  bench.apb_write(bpreg::kCtrl, ctrl_value(true, settings.osd));
+  bench.run_apb();
+}
+
+// A window outcome found by decoding noise of increasing seed with the model
+struct Found {
+  cqbp::Experiment experiment;
+  int window = -1;
+  uint64_t seed = 0;
+  cqbp::WindowResult result;
+};
+
+bool search(const Bench& bench, int rounds, double p, double q, const cqbp::Settings& settings, uint64_t seed,
+            int tries, const std::function<bool(const cqbp::WindowResult&)>& wanted, Found& found) {
+  for (int t = 0; t < tries; ++t) {
+    cqbp::Experiment experiment = cqbp::make_experiment(bench.build(), rounds, p, q, seed + t);
+    std::vector<cqbp::WindowResult> results = bench.model().decode_experiment(experiment.rounds, settings);
+    for (const cqbp::WindowResult& result : results) {
+      if (wanted(result)) {
+        found.experiment = experiment;
+        found.window = result.window;
+        found.seed = seed + t;
+        found.result = result;
+        return true;
+      }
+    }
+  }
+  return false;
+}
+
+// Rates tried in turn by the searches for dense windows
+const std::vector<double> kDense = {0.02, 0.03, 0.045, 0.06, 0.08};
+
+bool search_dense(const Bench& bench, int rounds, const cqbp::Settings& settings, uint64_t seed, int tries,
+                  const std::function<bool(const cqbp::WindowResult&)>& wanted, Found& found, double* rate) {
+  for (double p : kDense) {
+    if (search(bench, rounds, p, p, settings, seed, tries, wanted, found)) {
+      if (rate) *rate = p;
+      return true;
+    }
+  }
+  return false;
+}
+
+void describe(const char* what, const Found& found, double p) {
+  const cqbp::WindowResult& r = found.result;
+  std::printf("  %s: seed %llu at p = q = %.3f, window %d: iterations %d, converged %d, osd %d, reasons %u, "
+              "candidates %d, rows %d, examined %d, stop %d, uncovered %d\n",
+              what, static_cast<unsigned long long>(found.seed), p, found.window, r.iterations, r.converged,
+              r.osd_ran, r.reasons, r.candidates, r.rows_used, r.examined, r.stop_reason, r.uncovered);
+}
+
+// The closing checks of a test
+bool finish(Bench& bench, const std::string& name) {
+  if (!bench.stopped()) bench.check_idle_registers();
+  bench.summary(name);
+  return !bench.failed();
+}
+
+bool stimulus(Bench& bench, bool condition, const std::string& what) {
+  if (!condition) bench.fail("stimulus: " + what);
+  return condition;
+}
+
+// Rounds of an experiment with its closing flags replaced
+std::vector<cqbp::Round> closing(std::vector<cqbp::Round> rounds, bool tuser, bool tlast) {
+  rounds.back().tuser = tuser;
+  rounds.back().tlast = tlast;
+  return rounds;
+}
+
+// ============================================================================
+// Noise
+// ============================================================================
+bool test_noise(const Options& options) {
+  uint64_t seed = seed_of(options, 101);
+  Bench bench(options, seed);
+  bench.reset(4);
+  bench.set_ready(ReadyMode::Random, 0.7);
+  bench.set_valid_gaps(0.3);
+  int W = bench.W(), C = bench.C();
+  const int lengths[] = {2 * W + 1, W, 3 * W - 1, C + 2, 2 * W + C};
+  int index = 0;
+  for (int rounds : lengths) {
+    bench.add_experiment(cqbp::make_experiment(bench.build(), rounds, 0.01, 0.01, seed * 1000 + index++), 0);
+  }
+  bench.run(400000);
+  return finish(bench, "noise");
+}
+
+// ============================================================================
+// Belief propagation
+// ============================================================================
+bool test_bp_first_iteration(const Options& options) {
+  uint64_t seed = seed_of(options, 201);
+  Bench bench(options, seed);
+  bench.reset(3);
+  int W = bench.W();
+  bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W + 3, 0.0, 0.0, seed), 0);
+
+  // One data error and one measurement error, each alone in its window
+  std::vector<std::vector<uint8_t>> data(W, std::vector<uint8_t>(bench.N(), 0));
+  std::vector<std::vector<uint8_t>> meas(W, std::vector<uint8_t>(bench.M(), 0));
+  data[2][bench.rng().below(bench.N())] = 1;
+  bench.add_experiment(cqbp::make_experiment_from_errors(bench.build(), data, meas), 0);
+  data[2].assign(bench.N(), 0);
+  meas[1][bench.rng().below(bench.M())] = 1;
+  bench.add_experiment(cqbp::make_experiment_from_errors(bench.build(), data, meas), 0);
+  bench.add_experiment(cqbp::make_experiment(bench.build(), 1, 0.0, 0.0, seed + 1), 0);
+  bench.run(200000);
+  int first = 0;
+  for (const cqbp::WindowResult& result : bench.expected()) first += result.converged && result.iterations == 1;
+  stimulus(bench, first == static_cast<int>(bench.expected().size()) && first > 0,
+           "every window converges at iteration 1");
+  return finish(bench, "bp_first_iteration");
+}
+
+bool test_bp_at_limit(const Options& options) {
+  uint64_t seed = seed_of(options, 301);
+  Bench bench(options, seed);
+  bench.reset(3);
+  int rounds = 2 * bench.W();
+
+  // A window converging late at the maximum limit, then decoded with the
+  // limit set to that iteration
+  Found found;
+  int limit = 0;
+  for (uint64_t s = seed * 100; s < seed * 100 + 400 && limit == 0; s += 20) {
+    Found late;
+    auto wanted = [](const cqbp::WindowResult& r) { return r.converged && r.iterations >= 3; };
+    if (!search(bench, rounds, 0.02, 0.02, defaults(bench), s, 20, wanted, late)) continue;
+    int n = late.result.iterations;
+    cqbp::Settings at = defaults(bench, n);
+    std::vector<cqbp::WindowResult> results = bench.model().decode_experiment(late.experiment.rounds, at);
+    for (const cqbp::WindowResult& r : results) {
+      if (r.converged && r.iterations == n) {
+        found = late;
+        found.window = r.window;
+        found.result = r;
+        limit = n;
+        break;
+      }
+    }
+  }
+  if (!stimulus(bench, limit > 0, "a window converging at its iteration limit")) return finish(bench, "bp_at_limit");
+  describe("converges at the limit", found, 0.02);
+  write_settings(bench, defaults(bench, limit));
+  bench.add_experiment(found.experiment, 0);
+  bench.run(200000);
+  return finish(bench, "bp_at_limit");
+}
+
+// ============================================================================
+// OSD
+// ============================================================================
+bool test_osd_limit_one(const Options& options) {
+  uint64_t seed = seed_of(options, 401);
+  Bench bench(options, seed);
+  bench.reset(3);
+  write_settings(bench, defaults(bench, 1));
+  int W = bench.W();
+  for (int e = 0; e < 3; ++e) {
+    bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W + e, 0.01, 0.01, seed * 10 + e), 0, false);
+  }
+  bench.run(300000);
+  stimulus(bench, bench.tally().osd > 0, "OSD runs in some window");
+  return finish(bench, "osd_limit_one");
+}
+
+// One dense window of a wanted outcome, found with the model and sent alone
+bool osd_outcome(const Options& options, uint64_t fallback, const std::string& name, int limit,
+                 const std::function<bool(const Bench&, const cqbp::WindowResult&)>& wanted) {
+  uint64_t seed = seed_of(options, fallback);
+  Bench bench(options, seed);
+  bench.reset(3);
+  cqbp::Settings settings = defaults(bench, limit);
+  Found found;
+  double rate = 0;
+  auto predicate = [&bench, &wanted](const cqbp::WindowResult& r) { return wanted(bench, r); };
+  if (!stimulus(bench, search_dense(bench, bench.W() + bench.C(), settings, seed * 1000, 40, predicate, found, &rate),
+                "no window with the wanted outcome")) {
+    return finish(bench, name);
+  }
+  describe(name.c_str(), found, rate);
+  write_settings(bench, settings);
+  bench.add_experiment(found.experiment, 0, false);
+  bench.run(200000);
+  return finish(bench, name);
+}
+
+bool test_osd_consistent(const Options& options) {
+  return osd_outcome(options, 501, "osd_consistent", 1, [](const Bench&, const cqbp::WindowResult& r) {
+    return r.osd_ran && r.reasons == 0 && r.candidates > 8;
+  });
+}
+
+bool test_osd_inconsistent(const Options& options) {
+  return osd_outcome(options, 502, "osd_inconsistent", 1, [](const Bench&, const cqbp::WindowResult& r) {
+    return r.osd_ran && (r.reasons & cqbp::REASON_INCONSISTENT);
+  });
+}
+
+bool test_osd_uncovered_k(const Options& options) {
+  return osd_outcome(options, 503, "osd_uncovered_k", 1, [](const Bench&, const cqbp::WindowResult& r) {
+    return r.osd_ran && r.uncovered && (r.reasons & cqbp::REASON_K_LIMIT);
+  });
+}
+
+// Early candidates take every row, so the scan skips until E_MAX
+bool test_osd_row_limit(const Options& options) {
+  return osd_outcome(options, 504, "osd_row_limit", 1, [](const Bench& bench, const cqbp::WindowResult& r) {
+    return r.osd_ran && r.uncovered && r.stop_reason == cqbp::STOP_E && r.examined == bench.build().E_MAX &&
+           r.rows_used >= bench.build().R_MAX - 2 && (r.reasons & cqbp::REASON_ROW_LIMIT);
+  });
+}
+
+bool test_osd_disabled(const Options& options) {
+  uint64_t seed = seed_of(options, 601);
+  Bench bench(options, seed);
+  bench.reset(3);
+  write_settings(bench, defaults(bench, 2, false));
+  int W = bench.W();
+  for (int e = 0; e < 3; ++e) {
+    bench.add_experiment(cqbp::make_experiment(bench.build(), W + 2 * e + 1, 0.015, 0.015, seed * 10 + e), 0, false);
+  }
+  bench.run(300000);
+  stimulus(bench, bench.tally().unconverged > 0 && bench.tally().osd == 0, "unconverged windows without OSD");
+  return finish(bench, "osd_disabled");
+}
+
+// ============================================================================
+// Experiment lengths and streams
+// ============================================================================
+bool test_lengths(const Options& options) {
+  uint64_t seed = seed_of(options, 701);
+  Bench bench(options, seed);
+  bench.reset(3);
+  bench.set_ready(ReadyMode::Random, 0.8);
+  bench.set_valid_gaps(0.2);
+  for (int rounds = 1; rounds <= 3 * bench.W(); ++rounds) {
+    bench.add_experiment(cqbp::make_experiment(bench.build(), rounds, 0.01, 0.01, seed * 100 + rounds), 0);
+  }
+  bench.run(2000000);
+  return finish(bench, "lengths");
+}
+
+bool test_back_to_back(const Options& options) {
+  uint64_t seed = seed_of(options, 801);
+  Bench bench(options, seed);
+  bench.reset(3);
+  const int lengths[] = {1, 2, 3, 1, 4, 2, 1, 5, 3, 2, 1, 1, 2 * bench.W(), 3, 1};
+  int index = 0;
+  for (int rounds : lengths) {
+    bench.add_experiment(cqbp::make_experiment(bench.build(), rounds, 0.01, 0.01, seed * 100 + index++), 0);
+  }
+  bench.run(1000000);
+  return finish(bench, "back_to_back");
+}
+
+bool test_four_round_stream(const Options& options) {
+  uint64_t seed = seed_of(options, 901);
+  Bench bench(options, seed);
+  bench.reset(3);
+  bench.require_ready_high(true);
+  for (int e = 0; e < 8; ++e) {
+    bench.add_experiment(cqbp::make_experiment(bench.build(), 4, 0.01, 0.01, seed * 100 + e), kPaced);
+  }
+  bench.run(400000);
+  return finish(bench, "four_round_stream");
+}
+
+// m_frame held while several windows are decoded, then drained
+bool test_frame_hold(const Options& options) {
+  uint64_t seed = seed_of(options, 1001);
+  Bench bench(options, seed);
+  bench.reset(3);
+  int W = bench.W();
+  for (int e = 0; e < 4; ++e) {
+    bench.add_experiment(cqbp::make_experiment(bench.build(), 3 * W + e, 0.01, 0.01, seed * 100 + e), 0);
+  }
+  bench.hold_output(true);
+  int target = bench.planned_beats();
+  bench.run_until([&] { return bench.syn_stall_cycles() > 2000 || bench.accepted_beats() == target; }, 200000,
+                  "the ring to fill");
+  int held = bench.windows_started();
+  stimulus(bench, bench.segments_received() == 0 && bench.syn_stall_cycles() > 0 && held >= 2,
+           "several windows decoded and s_syn stalled while m_frame is held (" + std::to_string(held) +
+               " windows started)");
+  bench.hold_output(false);
+  bench.run(400000);
+  return finish(bench, "frame_hold");
+}
+
+// ============================================================================
+// Protocol errors
+// ============================================================================
+bool protocol_error(const Options& options, uint64_t fallback, const std::string& name, bool tuser, bool tlast) {
+  uint64_t seed = seed_of(options, fallback);
+  Bench bench(options, seed);
+  bench.reset(3);
+  bench.apb_write(bpreg::kIrqEnable, bpreg::kErrProtocol);
+  bench.run_apb();
+  int W = bench.W();
+  cqbp::Experiment first = cqbp::make_experiment(bench.build(), W + bench.C() + 1, 0.01, 0.01, seed);
+  bench.add_experiment(closing(first.rounds, tuser, tlast), first.data_error_total, 0);
+  bench.add_experiment(cqbp::make_experiment(bench.build(), W - 1, 0.01, 0.01, seed + 1), 0);
+  cqbp::Experiment short_one = cqbp::make_experiment(bench.build(), 1, 0.0, 0.0, seed + 2);
+  bench.add_experiment(closing(short_one.rounds, tuser, tlast), short_one.data_error_total, 0);
+  bench.run(200000);
+  stimulus(bench, bench.tally().protocol == 2, "two segments with the protocol reason");
+  stimulus(bench, (bench.shadow_errors() & bpreg::kErrProtocol) != 0, "ERRORS.protocol expected set");
+  if (!bench.dut().irq) bench.fail("irq low with ERRORS.protocol and its enable set");
+  bool ok = finish(bench, name);
+
+  // W1C clears the bit and irq
+  bench.apb_write(bpreg::kErrors, bpreg::kErrProtocol | bpreg::kErrDecode);
+  bench.apb_expect(bpreg::kErrors, 0xffffffffu, 0, "ERRORS after W1C");
+  bench.run_apb();
+  bench.run_cycles(2);
+  if (bench.dut().irq) bench.fail("irq high after ERRORS was cleared");
+  return ok && !bench.failed();
+}
+
+bool test_protocol_tuser(const Options& options) { return protocol_error(options, 1101, "protocol_tuser", true, false); }
+
+bool test_protocol_tlast(const Options& options) { return protocol_error(options, 1102, "protocol_tlast", false, true); }
+
+// ============================================================================
+// Settings written mid-stream
+// ============================================================================
+cqbp::Settings random_settings(Bench& bench) {
+  cqbp::Settings settings;
+  cqbp::Rng& rng = bench.rng();
+  settings.llr_data = 1 + rng.below(127);
+  settings.llr_meas = 1 + rng.below(127);
+  settings.limit = 1 + rng.below(bench.I_MAX());
+  settings.scale = rng.below(5);
+  settings.osd = rng.chance(0.7);
+  return settings;
+}
+
+void queue_settings(Bench& bench, const cqbp::Settings& settings, int which) {
+  switch (which) {
+    case 0:
+      bench.apb_write(bpreg::kLlr, bpreg::llr_value(settings.llr_data, settings.llr_meas));
+      break;
+    case 1:
+      bench.apb_write(bpreg::kIterLimit, static_cast<uint32_t>(settings.limit));
+      break;
+    case 2:
+      bench.apb_write(bpreg::kScale, static_cast<uint32_t>(settings.scale));
+      break;
+    default:
+      bench.apb_write(bpreg::kCtrl, ctrl_value(true, settings.osd));
+      break;
+  }
+}
+
+bool test_settings_mid_stream(const Options& options) {
+  uint64_t seed = seed_of(options, 1201);
+  Bench bench(options, seed);
+  bench.reset(3);
+  bench.set_valid_gaps(0.5);
+  int W = bench.W();
+  for (int e = 0; e < 6; ++e) {
+    bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W + 3 * e, 0.012, 0.012, seed * 100 + e), 0,
+                         false);
+  }
+
+  // Writes at random cycles, and some at observed window starts
+  uint64_t when = bench.cycle();
+  for (int w = 0; w < 40; ++w) {
+    when += 50 + bench.rng().below(600);
+    cqbp::Settings settings = random_settings(bench);
+    int which = bench.rng().below(4);
+    bench.at_cycle(when, [&bench, settings, which] { queue_settings(bench, settings, which); });
+  }
+  for (int k = 1; k < 12; k += 2) {
+    cqbp::Settings settings = random_settings(bench);
+    bench.at_window_start(k, [&bench, settings] {
+      for (int which = 0; which < 4; ++which) queue_settings(bench, settings, which);
+    });
+  }
+  bench.run(1000000);
+
+  // Windows of one experiment decoded with different settings
+  int changed = 0;
+  const std::vector<WindowStart>& starts = bench.starts();
+  for (size_t k = 1; k < starts.size(); ++k) {
+    const cqbp::Settings& a = starts[k - 1].settings;
+    const cqbp::Settings& b = starts[k].settings;
+    changed += a.llr_data != b.llr_data || a.llr_meas != b.llr_meas || a.limit != b.limit || a.scale != b.scale ||
+               a.osd != b.osd;
+  }
+  std::printf("  settings changed between %d of %zu window starts\n", changed, starts.size());
+  stimulus(bench, changed >= 5, "settings change between windows");
+  return finish(bench, "settings_mid_stream");
+}
+
+// ============================================================================
+// Registers
+// ============================================================================
+uint32_t params_value(const Bench& bench) {
+  const cqbp::Build& b = bench.build();
+  return static_cast<uint32_t>(b.M()) | (static_cast<uint32_t>(b.W) << 8) | (static_cast<uint32_t>(b.C) << 16) |
+         (static_cast<uint32_t>(b.check_type) << 24) | (static_cast<uint32_t>(b.code) << 25);
+}
+
+uint32_t limits_value(const Bench& bench) {
+  const cqbp::Build& b = bench.build();
+  return static_cast<uint32_t>(b.K_MAX) | (static_cast<uint32_t>(b.R_MAX) << 10) |
+         (static_cast<uint32_t>(b.E_MAX) << 20);
+}
+
+void expect_reset_values(Bench& bench) {
+  bench.apb_expect(bpreg::kId, 0xffffffffu, bpreg::kIdValue, "ID");
+  bench.apb_expect(bpreg::kParams, 0xffffffffu, params_value(bench), "PARAMS");
+  bench.apb_expect(bpreg::kLimits, 0xffffffffu, limits_value(bench), "LIMITS");
+  bench.apb_expect(bpreg::kCtrl, 0xffffffffu, bpreg::kCtrlReset, "CTRL");
+  bench.apb_expect(bpreg::kLlr, 0xffffffffu, bpreg::kLlrReset, "LLR");
+  bench.apb_expect(bpreg::kIterLimit, 0xffffffffu, static_cast<uint32_t>(bench.I_MAX()), "ITER_LIMIT");
+  bench.apb_expect(bpreg::kScale, 0xffffffffu, bpreg::kScaleReset, "SCALE");
+  bench.apb_expect(bpreg::kStatus, 0xffffffffu, 0, "STATUS");
+  bench.apb_expect(bpreg::kErrors, 0xffffffffu, 0, "ERRORS");
+  bench.apb_expect(bpreg::kIrqEnable, 0xffffffffu, 0, "IRQ_ENABLE");
+  bench.apb_expect(bpreg::kCntClear, 0xffffffffu, 0, "CNT_CLEAR");
+  for (uint32_t addr = bpreg::kCntWindows; addr <= bpreg::kCntRounds; addr += 4) {
+    bench.apb_expect(addr, 0xffffffffu, 0, "counter " + std::to_string(addr));
+  }
+}
+
+bool test_register_reset(const Options& options) {
+  uint64_t seed = seed_of(options, 1301);
+  Bench bench(options, seed);
+  bench.reset(2);
+  expect_reset_values(bench);
+  bench.run_apb(4000);
+
+  // Change every writable register, then reset and read again
+  bench.apb_write(bpreg::kCtrl, 0);
+  bench.apb_write(bpreg::kLlr, bpreg::llr_value(5, 99));
+  bench.apb_write(bpreg::kIterLimit, 7);
+  bench.apb_write(bpreg::kScale, 4);
+  bench.apb_write(bpreg::kIrqEnable, 3);
+  bench.run_apb();
+  bench.reset(5);
+  expect_reset_values(bench);
+  bench.run_apb(4000);
+  bench.summary("register_reset");
+  return !bench.failed();
+}
+
+bool test_register_access(const Options& options) {
+  uint64_t seed = seed_of(options, 1401);
+  Bench bench(options, seed);
+  bench.reset(3);
+  int imax = bench.I_MAX();
+
+  // Read-write fields and the bits that read as zero
+  bench.apb_write(bpreg::kCtrl, 0xfffffffeu);
+  bench.apb_expect(bpreg::kCtrl, 0xffffffffu, bpreg::kCtrlOsd, "CTRL after 0xfffffffe");
+  bench.apb_write(bpreg::kCtrl, 0xffffffffu);
+  bench.apb_expect(bpreg::kCtrl, 0xffffffffu, 3, "CTRL after 0xffffffff");
+  const int llrs[][2] = {{1, 127}, {127, 1}, {64, 33}, {18, 18}};
+  for (const auto& llr : llrs) {
+    bench.apb_write(bpreg::kLlr, bpreg::llr_value(llr[0], llr[1]));
+    bench.apb_expect(bpreg::kLlr, 0xffffffffu, bpreg::llr_value(llr[0], llr[1]), "LLR");
+  }
+  const uint32_t limits[][2] = {{0, 1}, {1, 1}, {5, 5}, {static_cast<uint32_t>(imax), static_cast<uint32_t>(imax)},
+                                {static_cast<uint32_t>(imax + 1), static_cast<uint32_t>(imax)},
+                                {63, static_cast<uint32_t>(imax)}, {200, static_cast<uint32_t>(imax)},
+                                {0xffu, static_cast<uint32_t>(imax)}, {0x103u, 3}, {0xffffff00u, 1}};
+  for (const auto& limit : limits) {
+    bench.apb_write(bpreg::kIterLimit, limit[0]);
+    bench.apb_expect(bpreg::kIterLimit, 0xffffffffu, limit[1], "ITER_LIMIT after " + std::to_string(limit[0]));
+  }
+  for (uint32_t scale = 0; scale <= 4; ++scale) {
+    bench.apb_write(bpreg::kScale, scale);
+    bench.apb_expect(bpreg::kScale, 0xffffffffu, scale, "SCALE");
+  }
+  bench.apb_write(bpreg::kIrqEnable, 0xffffffffu);
+  bench.apb_expect(bpreg::kIrqEnable, 0xffffffffu, 3, "IRQ_ENABLE after 0xffffffff");
+  bench.apb_write(bpreg::kIrqEnable, 0);
+  bench.run_apb(4000);
+
+  // Read-only registers ignore writes without error
+  bench.apb_write(bpreg::kCtrl, bpreg::kCtrlReset);
+  bench.apb_write(bpreg::kLlr, bpreg::kLlrReset);
+  bench.apb_write(bpreg::kIterLimit, static_cast<uint32_t>(imax));
+  bench.apb_write(bpreg::kScale, bpreg::kScaleReset);
+  const uint32_t read_only[] = {bpreg::kId, bpreg::kParams, bpreg::kLimits, bpreg::kStatus, bpreg::kCntWindows,
+                                bpreg::kCntConverged, bpreg::kCntOsdRuns, bpreg::kCntOsdInconsist,
+                                bpreg::kCntOsdKLimit, bpreg::kCntOsdRowLimit, bpreg::kCntInvalid,
+                                bpreg::kCntIterations, bpreg::kCntRounds};
+  for (uint32_t addr : read_only) bench.apb_write(addr, 0xa5a5a5a5u, 0);
+  bench.run_apb(4000);
+  expect_reset_values(bench);
+  bench.run_apb(4000);
+
+  // ERRORS is write-one-to-clear: a protocol error and a decode error first
+  Found found;
+  cqbp::Settings settings = defaults(bench, 1, false);
+  auto unconverged = [](const cqbp::WindowResult& r) { return (r.reasons & cqbp::REASON_UNCONVERGED) != 0; };
+  stimulus(bench, search(bench, bench.C(), 0.03, 0.03, settings, seed * 100, 50, unconverged, found),
+           "an unconverged window");
+  write_settings(bench, settings);
+  bench.add_experiment(found.experiment, 0, false);
+  cqbp::Experiment single = cqbp::make_experiment(bench.build(), 1, 0.0, 0.0, seed);
+  bench.add_experiment(closing(single.rounds, true, false), single.data_error_total, 0);
+  bench.run(100000);
+  uint32_t both = bpreg::kErrProtocol | bpreg::kErrDecode;
+  bench.apb_expect(bpreg::kErrors, 0xffffffffu, both, "ERRORS after both errors");
+  bench.apb_write(bpreg::kErrors, 0);
+  bench.apb_expect(bpreg::kErrors, 0xffffffffu, both, "ERRORS after writing 0");
+  bench.apb_write(bpreg::kErrors, bpreg::kErrProtocol);
+  bench.apb_expect(bpreg::kErrors, 0xffffffffu, bpreg::kErrDecode, "ERRORS after clearing protocol");
+  bench.apb_write(bpreg::kErrors, 0xfffffffcu | bpreg::kErrDecode);
+  bench.apb_expect(bpreg::kErrors, 0xffffffffu, 0, "ERRORS after clearing decode");
+  bench.run_apb(4000);
+
+  // CNT_CLEAR reads as zero, and a write of 0 clears nothing
+  bench.apb_expect(bpreg::kCntWindows, 0xffffffffu, 2, "CNT_WINDOWS before the clear");
+  bench.apb_write(bpreg::kCntClear, 0);
+  bench.apb_expect(bpreg::kCntRounds, 0xffffffffu, static_cast<uint32_t>(found.experiment.rounds.size() + 1),
+                   "CNT_ROUNDS after writing 0 to CNT_CLEAR");
+  bench.apb_write(bpreg::kCntClear, 1);
+  bench.apb_expect(bpreg::kCntClear, 0xffffffffu, 0, "CNT_CLEAR");
+  bench.run_apb(4000);
+  return finish(bench, "register_access");
+}
+
+// Addresses off the map and refused values answer with pslverr and change
+// nothing
+bool test_register_errors(const Options& options) {
+  uint64_t seed = seed_of(options, 1501);
+  Bench bench(options, seed);
+  bench.reset(3);
+  const uint32_t off_map[] = {0x050, 0x054, 0x080, 0x100, 0x400, 0x7fc, 0x800, 0xffc, 0x001, 0x002, 0x00e, 0x013};
+  for (uint32_t addr : off_map) {
+    bench.apb_read(addr, nullptr, 1);
+    bench.apb_write(addr, 0, 1);
+  }
+  const uint32_t llr_refused[] = {bpreg::llr_value(0, 18), bpreg::llr_value(18, 0), bpreg::llr_value(128, 18),
+                                  bpreg::llr_value(18, 128), bpreg::llr_value(255, 255), 0};
+  for (uint32_t value : llr_refused) bench.apb_write(bpreg::kLlr, value, 1);
+  for (uint32_t scale = 5; scale <= 7; ++scale) bench.apb_write(bpreg::kScale, scale, 1);
+  bench.run_apb(4000);
+  expect_reset_values(bench);
+  bench.run_apb(4000);
+
+  // A refused write after an accepted one keeps the accepted value
+  bench.apb_write(bpreg::kLlr, bpreg::llr_value(40, 50), 0);
+  bench.apb_write(bpreg::kLlr, bpreg::llr_value(40, 0), 1);
+  bench.apb_expect(bpreg::kLlr, 0xffffffffu, bpreg::llr_value(40, 50), "LLR after a refused write");
+  bench.apb_write(bpreg::kScale, 3, 0);
+  bench.apb_write(bpreg::kScale, 6, 1);
+  bench.apb_expect(bpreg::kScale, 0xffffffffu, 3, "SCALE after a refused write");
+  bench.run_apb(4000);
+
+  // The refused settings are not used by the next window
+  bench.add_experiment(cqbp::make_experiment(bench.build(), bench.W() + 1, 0.01, 0.01, seed), 0);
+  bench.run(100000);
+  return finish(bench, "register_errors");
+}
+
+// ============================================================================
+// Reset and enable
+// ============================================================================
+// Resets at random points of a stream, each followed by an access on every
+// port in the first cycle after it
+bool test_reset_mid_stream(const Options& options) {
+  uint64_t seed = seed_of(options, 1601);
+  Bench bench(options, seed);
+  bench.reset(1 + bench.rng().below(4));
+  int W = bench.W();
+  for (int trial = 0; trial < 5 && !bench.stopped(); ++trial) {
+    bench.set_ready(trial % 2 ? ReadyMode::Random : ReadyMode::Always, 0.6);
+    write_settings(bench, defaults(bench, trial == 2 ? 1 : 0));
+    for (int e = 0; e < 2; ++e) {
+      bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W + e, 0.015, 0.015, seed * 100 + trial * 10 + e),
+                           trial % 3 == 0 ? kPaced / 8 : 0, false);
+    }
+    bench.run_cycles(300 + bench.rng().below(5000));
+    int started = bench.windows_started(), received = bench.segments_received();
+    std::printf("  reset %d at cycle %llu: %d rounds in, %d windows started, %d segments out\n", trial,
+                static_cast<unsigned long long>(bench.cycle()), bench.accepted_beats(), started, received);
+
+    // Setup phase in the last reset cycle, then the first round and the
+    // access phase in the first cycle after it
+    bench.apb_write(bpreg::kScale, 1, 0);
+    bench.reset(1 + bench.rng().below(5), true);
+    bench.add_experiment(cqbp::make_experiment(bench.build(), W + trial, 0.01, 0.01, seed * 100 + trial * 10 + 5), 0);
+    bench.run(200000);
+    bench.apb_expect(bpreg::kScale, 0xffffffffu, 1, "SCALE written in the first cycle");
+    bench.run_apb();
+    if (!bench.starts().empty() && bench.starts()[0].settings.scale != 1) {
+      bench.fail("the first window after reset did not sample the write of the first cycle");
+    }
+    bench.check_idle_registers();
+  }
+  bench.summary("reset_mid_stream");
+  return !bench.failed();
+}
+
+bool test_enable_toggle(const Options& options) {
+  uint64_t seed = seed_of(options, 1701);
+  Bench bench(options, seed);
+  bench.reset(3);
+  bench.set_ready(ReadyMode::Random, 0.8);
+  int W = bench.W();
+  for (int e = 0; e < 4; ++e) {
+    bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W + 2 * e, 0.01, 0.01, seed * 100 + e),
+                         e % 2 ? kPaced / 4 : 0);
+  }
+  uint64_t when = bench.cycle();
+  for (int t = 0; t < 8; ++t) {
+    when += 200 + bench.rng().below(1500);
+    bool osd = true;
+    bench.at_cycle(when, [&bench, osd] { bench.apb_write(bpreg::kCtrl, ctrl_value(false, osd)); });
+    when += 100 + bench.rng().below(3000);
+    bench.at_cycle(when, [&bench, osd] { bench.apb_write(bpreg::kCtrl, ctrl_value(true, osd)); });
+  }
+  bench.run(1000000);
+  return finish(bench, "enable_toggle");
+}
+
+// Counters cleared mid-stream, irq from both error bits
+bool test_counters_irq(const Options& options) {
+  uint64_t seed = seed_of(options, 1801);
+  Bench bench(options, seed);
+  bench.reset(3);
+  bench.apb_write(bpreg::kIrqEnable, bpreg::kErrDecode);
+  write_settings(bench, defaults(bench, 1, false));
+  int W = bench.W();
+  for (int e = 0; e < 4; ++e) {
+    bench.add_experiment(cqbp::make_experiment(bench.build(), W + 3 * e, 0.02, 0.02, seed * 100 + e), 0, false);
+  }
+  cqbp::Experiment single = cqbp::make_experiment(bench.build(), 2, 0.0, 0.0, seed);
+  bench.add_experiment(closing(single.rounds, false, true), single.data_error_total, 0);
+  uint64_t when = bench.cycle();
+  for (int t = 0; t < 6; ++t) {
+    when += 300 + bench.rng().below(1200);
+    bench.at_cycle(when, [&bench] { bench.apb_write(bpreg::kCntClear, 1); });
+    bench.at_cycle(when + 100, [&bench] { bench.apb_write(bpreg::kErrors, bpreg::kErrDecode); });
+    bench.at_cycle(when + 200, [&bench] { bench.apb_write(bpreg::kIrqEnable, bench.rng().below(4)); });
+  }
+  bench.run(400000);
+  stimulus(bench, bench.tally().unconverged > 0, "decode errors");
+  return finish(bench, "counters_irq");
+}
+
+// ============================================================================
+// Measured targets
+// ============================================================================
+void report_latency(Bench& bench, const char* name) {
+  const Latency& l = bench.latency();
+  std::printf("  %s: %d windows (%d final, %d ran OSD), worst window start to status beat %llu cycles (segment %d, "
+              "bound 1400), worst last round to status beat %llu cycles (segment %d, bound 2400)\n",
+              name, l.windows, l.final_windows, l.osd_windows, static_cast<unsigned long long>(l.start_to_status),
+              l.worst_start_segment, static_cast<unsigned long long>(l.last_round_to_status), l.worst_round_segment);
+}
+
+// 40 windows at one round per 400 cycles, then back-to-back experiments of
+// four rounds or more, s_syn_tready never low
+bool test_perf_stream(const Options& options) {
+  uint64_t seed = seed_of(options, 1901);
+  Bench bench(options, seed);
+  bench.reset(3);
+  bench.require_ready_high(true);
+  write_settings(bench, defaults(bench));
+  int W = bench.W(), C = bench.C();
+  int rounds = W + 39 * C;  // 40 windows
+  bench.add_experiment(cqbp::make_experiment(bench.build(), rounds, 0.01, 0.01, seed), kPaced);
+  bench.run(static_cast<uint64_t>(rounds) * kPaced + 200000);
+  report_latency(bench, "perf_stream paced");
+  int windows = bench.segments_received();
+  stimulus(bench, windows >= 40, "40 windows");
+
+  for (int e = 0; e < 24; ++e) {
+    int length = 4 + bench.rng().below(2 * W - 3);
+    bench.add_experiment(cqbp::make_experiment(bench.build(), length, 0.01, 0.01, seed * 100 + e), kPaced);
+  }
+  bench.run(4000000);
+  report_latency(bench, "perf_stream with back-to-back experiments");
+  std::printf("  perf_stream: %d windows bit-exact, %llu s_syn stall cycles\n", bench.windows_checked(),
+              static_cast<unsigned long long>(bench.syn_stall_cycles()));
+  return finish(bench, "perf_stream");
+}
+
+// Every window's status beat within 1,400 cycles of its start and 2,400 of
+// its last round, with OSD forced to E_MAX in some windows
+bool test_perf_latency(const Options& options) {
+  uint64_t seed = seed_of(options, 2001);
+  Bench bench(options, seed);
+  bench.reset(3);
+  bench.enforce_latency(true);
+  int W = bench.W();
+
+  // Windows that stop at E_MAX under limit 1
+  cqbp::Settings forced = defaults(bench, 1);
+  std::vector<Found> dense;
+  auto at_emax = [&bench](const cqbp::WindowResult& r) {
+    return r.osd_ran && r.examined == bench.build().E_MAX;
+  };
+  for (int f = 0; f < 4; ++f) {
+    Found found;
+    double rate = 0;
+    if (search_dense(bench, 2 * W + f, forced, seed * 1000 + f * 97, 20, at_emax, found, &rate)) {
+      dense.push_back(found);
+      describe("E_MAX window", found, rate);
+    }
+  }
+  stimulus(bench, dense.size() == 4, "windows stopping at E_MAX");
+
+  // Paced noise at the maximum limit, then the dense experiments at limit 1,
+  // then noise again, every experiment's settings written before its first round
+  int e = 0;
+  for (int n = 0; n < 5; ++n) {
+    bench.add_experiment(cqbp::make_experiment(bench.build(), W + 3 * n + 1, 0.01, 0.01, seed * 100 + e++), kPaced,
+                         false);
+  }
+  for (const Found& found : dense) {
+    int first = bench.add_experiment(found.experiment, kPaced, false);
+    (void)first;
+  }
+  for (int n = 0; n < 5; ++n) {
+    bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W - n, 0.01, 0.01, seed * 100 + e++), kPaced,
+                         false);
+  }
+  int dense_first = 0;
+  for (int n = 0; n < 5; ++n) dense_first += W + 3 * n + 1;
+  int noise_again = dense_first;
+  for (const Found& found : dense) noise_again += static_cast<int>(found.experiment.rounds.size());
+  ApbOp limit_one;
+  limit_one.write = true;
+  limit_one.addr = bpreg::kIterLimit;
+  limit_one.data = 1;
+  bench.apb_before_beat(dense_first, limit_one);
+  ApbOp limit_max = limit_one;
+  limit_max.data = static_cast<uint32_t>(bench.I_MAX());
+  bench.apb_before_beat(noise_again, limit_max);
+  bench.run(4000000);
+  int emax = 0;
+  for (const cqbp::WindowResult& r : bench.expected()) emax += r.osd_ran && r.examined == bench.build().E_MAX;
+  std::printf("  perf_latency: %d windows ran OSD to E_MAX\n", emax);
+  stimulus(bench, emax >= 4, "windows ran OSD to E_MAX");
+  report_latency(bench, "perf_latency");
+  return finish(bench, "perf_latency");
+}
+
+// ============================================================================
+// Registry
+// ============================================================================
+void register_tests() {
+  auto& registry = test_registry();
+  registry.push_back({"noise", test_noise, "default"});
+  registry.push_back({"bp_first_iteration", test_bp_first_iteration, "default"});
+  registry.push_back({"bp_at_limit", test_bp_at_limit, "default"});
+  registry.push_back({"osd_limit_one", test_osd_limit_one, "default"});
+  registry.push_back({"osd_consistent", test_osd_consistent, "default"});
+  registry.push_back({"osd_inconsistent", test_osd_inconsistent, "default"});
+  registry.push_back({"osd_uncovered_k", test_osd_uncovered_k, "default"});
+  registry.push_back({"osd_row_limit", test_osd_row_limit, "default"});
+  registry.push_back({"osd_disabled", test_osd_disabled, "default"});
+  registry.push_back({"lengths", test_lengths, "default"});
+  registry.push_back({"back_to_back", test_back_to_back, "default"});
+  registry.push_back({"four_round_stream", test_four_round_stream, "default"});
+  registry.push_back({"frame_hold", test_frame_hold, "default"});
+  registry.push_back({"protocol_tuser", test_protocol_tuser, "default"});
+  registry.push_back({"protocol_tlast", test_protocol_tlast, "default"});
+  registry.push_back({"settings_mid_stream", test_settings_mid_stream, "default"});
+  registry.push_back({"register_reset", test_register_reset, "default"});
+  registry.push_back({"register_access", test_register_access, "default"});
+  registry.push_back({"register_errors", test_register_errors, "default"});
+  registry.push_back({"reset_mid_stream", test_reset_mid_stream, "default"});
+  registry.push_back({"enable_toggle", test_enable_toggle, "default"});
+  registry.push_back({"counters_irq", test_counters_irq, "default"});
+  registry.push_back({"perf_stream", test_perf_stream, "perf"});
+  registry.push_back({"perf_latency", test_perf_latency, "perf"});
+}
+
+void usage() {
+  std::printf("usage: Vcq_bposd [+test=NAME[,NAME..]|all|perf] [+seed=N] [+watchdog=CYCLES] [+verbose]\n"
+              "                 [+assert_continue] [+mutate] [+list] [+verilator+...]\n");
+}
+
+}  // namespace
+
+// ============================================================================
+// Command line
+// ============================================================================
+int main(int argc, char** argv) {
+  register_tests();
+  Options options;
+  bool list = false;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    std::string body = starts_with(arg, "+") ? arg.substr(1) : (starts_with(arg, "--") ? arg.substr(2) : arg);
+    if (starts_with(arg, "+verilator+")) {
+      options.args.push_back(arg);
+    } else if (starts_with(body, "test=")) {
+      options.test = body.substr(5);
+    } else if (starts_with(body, "seed=")) {
+      options.seed = std::strtoull(body.c_str() + 5, nullptr, 0);
+      options.seed_given = true;
+    } else if (starts_with(body, "watchdog=")) {
+      options.watchdog = std::atol(body.c_str() + 9);
+    } else if (body == "assert_continue") {
+      options.assert_continue = true;
+    } else if (body == "mutate") {
+      options.mutate = true;
+    } else if (body == "verbose") {
+      options.verbose = 1;
+    } else if (body == "list") {
+      list = true;
+    } else if (body == "help" || body == "h") {
+      usage();
+      return 0;
+    } else {
+      std::printf("unknown argument %s\n", arg.c_str());
+      usage();
+      return 2;
+    }
+  }
+  if (list) {
+    for (const TestEntry& entry : test_registry()) std::printf("%s\n", entry.name.c_str());
+    return 0;
+  }
+
+  // A name, a group, or a comma separated list
+  std::vector<std::string> wanted;
+  size_t start = 0;
+  while (start <= options.test.size()) {
+    size_t comma = options.test.find(',', start);
+    if (comma == std::string::npos) comma = options.test.size();
+    wanted.push_back(options.test.substr(start, comma - start));
+    start = comma + 1;
+  }
+  std::vector<const TestEntry*> selected;
+  for (const TestEntry& entry : test_registry()) {
+    for (const std::string& name : wanted) {
+      bool group = name == "all" ? entry.group == "default" : entry.group == name;
+      if (entry.name == name || group) {
+        selected.push_back(&entry);
+        break;
+      }
+    }
+  }
+  if (selected.empty()) {
+    std::printf("no test matches %s\n", options.test.c_str());
+    std::printf("0 passed, 1 failed\n");
+    return 1;
+  }
+
+  std::printf("build CODE=%d CHECK_TYPE=%d\n", CQ_BP_CODE, CQ_BP_CHECK_TYPE);
+  int passed = 0, failed = 0;
+  for (const TestEntry* entry : selected) {
+    auto begin = std::chrono::steady_clock::now();
+    std::printf("%s: start\n", entry->name.c_str());
+    std::fflush(stdout);
+    bool ok = entry->function(options);
+    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+    std::string seed = options.seed_given ? std::to_string(options.seed) : std::string("default");
+    std::printf("%s %s (seed %s, %.1f s)\n", ok ? "PASS" : "FAIL", entry->name.c_str(), seed.c_str(), seconds);
+    std::fflush(stdout);
+    (ok ? passed : failed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
