@@ -169,7 +169,7 @@ module cq_bp_top_checker #(
   a_iterations_range :
   assert property (status_beat |->
     m_frame_tdata[ST_ITER_LO+:`CQ_BP_ITER_W] != '0 &&
-    m_frame_tdata[ST_ITER_LO+:`CQ_BP_ITER_W] <= `CQ_BP_ITER_W'(I_MAX))
+    {1'b0, m_frame_tdata[ST_ITER_LO+:`CQ_BP_ITER_W]} <= 7'(I_MAX))
   else $error("status iterations outside 1 to I_MAX");
 
   a_osd_reasons :

@@ -134,14 +134,13 @@ int Bench::planned_segments() const { return static_cast<int>(segment_experiment
 // Plan
 // ============================================================================
 int Bench::add_experiment(const std::vector<cqbp::Round>& rounds, const std::vector<uint8_t>& data_error,
-                          int interval, bool check_logicals) {
+                          int interval) {
   PlannedExperiment planned;
   planned.rounds = rounds;
   planned.data_error = data_error;
   planned.first_beat = static_cast<int>(plan_.size());
   planned.first_segment = planned_segments();
   planned.windows = windows_of(static_cast<int>(rounds.size()));
-  planned.check_logicals = check_logicals;
   int index = static_cast<int>(experiments_.size());
   for (const cqbp::Round& round : rounds) {
     PlannedBeat beat;
@@ -155,8 +154,8 @@ int Bench::add_experiment(const std::vector<cqbp::Round>& rounds, const std::vec
   return index;
 }
 
-int Bench::add_experiment(const cqbp::Experiment& experiment, int interval, bool check_logicals) {
-  return add_experiment(experiment.rounds, experiment.data_error_total, interval, check_logicals);
+int Bench::add_experiment(const cqbp::Experiment& experiment, int interval) {
+  return add_experiment(experiment.rounds, experiment.data_error_total, interval);
 }
 
 void Bench::apb_before_beat(int beat, const ApbOp& op) { plan_.at(beat).before.push_back(op); }
@@ -766,6 +765,7 @@ void Bench::check_experiment(int e, bool partial) {
     // Carry into this window, then out of it
     if (segment < windows_started()) {
       std::vector<uint8_t> into = k == 0 ? std::vector<uint8_t>(M(), 0) : results[k - 1].carry;
+      carries_nonzero_ += count_ones(into) > 0;
       if (starts_[segment].carry != into) {
         fail(where(segment) + ": carry at the window start " + bit_list(starts_[segment].carry) + ", expected " +
              bit_list(into));
@@ -798,7 +798,9 @@ void Bench::check_experiment(int e, bool partial) {
   }
   if (partial) return;
 
-  // Residual of a valid experiment: no syndrome and no logical flip
+  // Residual of a valid experiment: no syndrome. A logical flip with every
+  // frame bit matching the model is the decoder's own failure, so it is
+  // counted and printed, not failed.
   ++experiments_checked_;
   if (!all_valid) return;
   std::vector<uint8_t> residual = experiment.data_error;
@@ -811,10 +813,8 @@ void Bench::check_experiment(int e, bool partial) {
   unsigned flips = model_.logical_flips(residual);
   if (flips != 0) {
     ++logical_flips_;
-    if (experiment.check_logicals) {
-      fail("experiment " + std::to_string(e) + " of " + std::to_string(experiment.rounds.size()) +
-           " rounds: residual flips logicals " + hex(flips));
-    }
+    std::printf("  experiment %d of %zu rounds: residual flips logicals %s, as the model's frames do\n", e,
+                experiment.rounds.size(), hex(flips).c_str());
   }
 }
 
@@ -832,10 +832,10 @@ void Bench::fail(const std::string& message) {
 void Bench::summary(const std::string& name) const {
   std::printf("  %s: %d segments, %d windows checked (%d converged, %d at iteration 1, %d OSD of which %d valid, "
               "%d inconsistent, %d K limit, %d row limit, %d stopped at E_MAX, %d unconverged, %d protocol, "
-              "%d final), %d experiments, %d logical flips, %llu cycles, %llu s_syn stall cycles\n",
+              "%d final), %d nonzero carries, %d experiments, %d logical flips, %llu cycles, %llu s_syn stall cycles\n",
               name.c_str(), segments_received(), windows_checked_, tally_.converged, tally_.iteration_one, tally_.osd,
               tally_.osd_ok, tally_.inconsistent, tally_.k_limit, tally_.row_limit, tally_.stop_e, tally_.unconverged,
-              tally_.protocol, tally_.final_windows, experiments_checked_, logical_flips_,
+              tally_.protocol, tally_.final_windows, carries_nonzero_, experiments_checked_, logical_flips_,
               static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(syn_stalls_));
 }
 

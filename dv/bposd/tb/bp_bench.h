@@ -104,11 +104,10 @@ class Bench {
   int window_last_round(int rounds, int k) const;
 
   // Stimulus plan. An experiment's rounds are sent in order, each at least
-  // interval cycles after the previous accepted beat. check_logicals makes a
-  // logical flip of a valid experiment a failure.
+  // interval cycles after the previous accepted beat.
   int add_experiment(const std::vector<cqbp::Round>& rounds, const std::vector<uint8_t>& data_error,
-                     int interval, bool check_logicals = true);
-  int add_experiment(const cqbp::Experiment& experiment, int interval, bool check_logicals = true);
+                     int interval);
+  int add_experiment(const cqbp::Experiment& experiment, int interval);
   void apb_before_beat(int beat, const ApbOp& op);
   void at_accept(int beat, std::function<void()> action);
   void at_cycle(uint64_t when, std::function<void()> action);
@@ -189,7 +188,6 @@ class Bench {
     int first_beat = 0;
     int first_segment = 0;
     int windows = 0;
-    bool check_logicals = true;
     bool checked = false;
   };
 
@@ -272,7 +270,7 @@ class Bench {
 
   // Scoreboard
   std::vector<cqbp::WindowResult> expected_;  // per global segment, filled as experiments are checked
-  int windows_checked_ = 0, experiments_checked_ = 0, logical_flips_ = 0;
+  int windows_checked_ = 0, experiments_checked_ = 0, logical_flips_ = 0, carries_nonzero_ = 0;
   Tally tally_;
   Latency latency_;
   bool enforce_latency_ = false;

@@ -80,11 +80,83 @@ bool search_dense(const Bench& bench, int rounds, const cqbp::Settings& settings
   return false;
 }
 
+// Isolated data errors, each on three checks of its round that no other
+// error touches, with no other qubit on three of them and no check hit in
+// two rounds running, plus one pair sharing a check so that BP does not
+// converge at iteration 1. Each early candidate then takes three new rows,
+// R_MAX is reached with fewer than K_MAX candidates, and the scan skips
+// until E_MAX.
+cqbp::Experiment row_exhaust_pattern(const Bench& bench, uint64_t seed, int per_round) {
+  const cqbp::Model& model = bench.model();
+  int W = bench.W(), M = bench.M(), N = bench.N();
+  cqbp::Rng rng(seed);
+  std::vector<std::vector<uint8_t>> data(W, std::vector<uint8_t>(N, 0));
+  std::vector<std::vector<uint8_t>> meas(W, std::vector<uint8_t>(M, 0));
+  std::vector<uint8_t> previous(M, 0);
+  for (int u = 0; u < W; ++u) {
+    std::vector<uint8_t> used(M, 0);
+    if (u == 0) {
+      int first = rng.below(N);
+      int check = model.qubit_check(first, 0);
+      int second = model.edge_qubit(check, (model.qubit_edge(first, 0) + 1) % 6);
+      data[0][first] = data[0][second] = 1;
+      for (int t = 0; t < 3; ++t) used[model.qubit_check(first, t)] = used[model.qubit_check(second, t)] = 1;
+    }
+    int placed = 0;
+    for (int tries = 0; tries < 4000 && placed < per_round; ++tries) {
+      int q = rng.below(N);
+      bool ok = true;
+      for (int t = 0; t < 3; ++t) {
+        int c = model.qubit_check(q, t);
+        ok = ok && !used[c] && !previous[c];
+      }
+      if (!ok) continue;
+      std::vector<uint8_t> next = used;
+      for (int t = 0; t < 3; ++t) next[model.qubit_check(q, t)] = 1;
+      for (int other = 0; other < N && ok; ++other) {
+        if (other == q || data[u][other]) continue;
+        int hit = 0;
+        for (int t = 0; t < 3; ++t) hit += next[model.qubit_check(other, t)];
+        ok = hit < 3;
+      }
+      if (!ok) continue;
+      used = next;
+      data[u][q] = 1;
+      ++placed;
+    }
+    previous = used;
+  }
+  return cqbp::make_experiment_from_errors(bench.build(), data, meas);
+}
+
+bool row_exhausted(const Bench& bench, const cqbp::WindowResult& r) {
+  return r.osd_ran && r.uncovered && r.stop_reason == cqbp::STOP_E && r.examined == bench.build().E_MAX &&
+         r.rows_used >= bench.build().R_MAX - 2 && (r.reasons & cqbp::REASON_ROW_LIMIT);
+}
+
+// The first of a few constructed windows whose scan stops at E_MAX
+bool search_row_exhaust(const Bench& bench, const cqbp::Settings& settings, uint64_t seed, Found& found) {
+  for (int t = 0; t < 30; ++t) {
+    cqbp::Experiment experiment = row_exhaust_pattern(bench, seed + t, 8);
+    for (const cqbp::WindowResult& result : bench.model().decode_experiment(experiment.rounds, settings)) {
+      if (row_exhausted(bench, result)) {
+        found.experiment = experiment;
+        found.window = result.window;
+        found.seed = seed + t;
+        found.result = result;
+        return true;
+      }
+    }
+  }
+  return false;
+}
+
 void describe(const char* what, const Found& found, double p) {
   const cqbp::WindowResult& r = found.result;
-  std::printf("  %s: seed %llu at p = q = %.3f, window %d: iterations %d, converged %d, osd %d, reasons %u, "
+  std::string source = p > 0.0 ? "noise at p = q = " + std::to_string(p) : std::string("constructed errors");
+  std::printf("  %s: %s, seed %llu, window %d: iterations %d, converged %d, osd %d, reasons %u, "
               "candidates %d, rows %d, examined %d, stop %d, uncovered %d\n",
-              what, static_cast<unsigned long long>(found.seed), p, found.window, r.iterations, r.converged,
+              what, source.c_str(), static_cast<unsigned long long>(found.seed), found.window, r.iterations, r.converged,
               r.osd_ran, r.reasons, r.candidates, r.rows_used, r.examined, r.stop_reason, r.uncovered);
 }
 
@@ -198,7 +270,7 @@ bool test_osd_limit_one(const Options& options) {
   write_settings(bench, defaults(bench, 1));
   int W = bench.W();
   for (int e = 0; e < 3; ++e) {
-    bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W + e, 0.01, 0.01, seed * 10 + e), 0, false);
+    bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W + e, 0.01, 0.01, seed * 10 + e), 0);
   }
   bench.run(300000);
   stimulus(bench, bench.tally().osd > 0, "OSD runs in some window");
@@ -221,7 +293,7 @@ bool osd_outcome(const Options& options, uint64_t fallback, const std::string& n
   }
   describe(name.c_str(), found, rate);
   write_settings(bench, settings);
-  bench.add_experiment(found.experiment, 0, false);
+  bench.add_experiment(found.experiment, 0);
   bench.run(200000);
   return finish(bench, name);
 }
@@ -246,10 +318,20 @@ bool test_osd_uncovered_k(const Options& options) {
 
 // Early candidates take every row, so the scan skips until E_MAX
 bool test_osd_row_limit(const Options& options) {
-  return osd_outcome(options, 504, "osd_row_limit", 1, [](const Bench& bench, const cqbp::WindowResult& r) {
-    return r.osd_ran && r.uncovered && r.stop_reason == cqbp::STOP_E && r.examined == bench.build().E_MAX &&
-           r.rows_used >= bench.build().R_MAX - 2 && (r.reasons & cqbp::REASON_ROW_LIMIT);
-  });
+  uint64_t seed = seed_of(options, 504);
+  Bench bench(options, seed);
+  bench.reset(3);
+  cqbp::Settings settings = defaults(bench, 1);
+  Found found;
+  if (!stimulus(bench, search_row_exhaust(bench, settings, seed * 1000, found),
+                "no constructed window stops at E_MAX with R_MAX rows in use")) {
+    return finish(bench, "osd_row_limit");
+  }
+  describe("osd_row_limit", found, 0.0);
+  write_settings(bench, settings);
+  bench.add_experiment(found.experiment, 0);
+  bench.run(200000);
+  return finish(bench, "osd_row_limit");
 }
 
 bool test_osd_disabled(const Options& options) {
@@ -259,7 +341,7 @@ bool test_osd_disabled(const Options& options) {
   write_settings(bench, defaults(bench, 2, false));
   int W = bench.W();
   for (int e = 0; e < 3; ++e) {
-    bench.add_experiment(cqbp::make_experiment(bench.build(), W + 2 * e + 1, 0.015, 0.015, seed * 10 + e), 0, false);
+    bench.add_experiment(cqbp::make_experiment(bench.build(), W + 2 * e + 1, 0.015, 0.015, seed * 10 + e), 0);
   }
   bench.run(300000);
   stimulus(bench, bench.tally().unconverged > 0 && bench.tally().osd == 0, "unconverged windows without OSD");
@@ -401,8 +483,7 @@ bool test_settings_mid_stream(const Options& options) {
   bench.set_valid_gaps(0.5);
   int W = bench.W();
   for (int e = 0; e < 6; ++e) {
-    bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W + 3 * e, 0.012, 0.012, seed * 100 + e), 0,
-                         false);
+    bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W + 3 * e, 0.012, 0.012, seed * 100 + e), 0);
   }
 
   // Writes at random cycles, and some at observed window starts
@@ -542,7 +623,7 @@ bool test_register_access(const Options& options) {
   stimulus(bench, search(bench, bench.C(), 0.03, 0.03, settings, seed * 100, 50, unconverged, found),
            "an unconverged window");
   write_settings(bench, settings);
-  bench.add_experiment(found.experiment, 0, false);
+  bench.add_experiment(found.experiment, 0);
   cqbp::Experiment single = cqbp::make_experiment(bench.build(), 1, 0.0, 0.0, seed);
   bench.add_experiment(closing(single.rounds, true, false), single.data_error_total, 0);
   bench.run(100000);
@@ -606,27 +687,28 @@ bool test_register_errors(const Options& options) {
 // ============================================================================
 // Resets at random points of a stream, each followed by an access on every
 // port in the first cycle after it
-bool test_reset_mid_stream(const Options& options) {
-  uint64_t seed = seed_of(options, 1601);
+bool reset_stream(const Options& options, uint64_t fallback, const std::string& name, int shortest, int longest) {
+  uint64_t seed = seed_of(options, fallback);
   Bench bench(options, seed);
-  bench.reset(1 + bench.rng().below(4));
+  auto length = [&bench, shortest, longest] { return shortest + bench.rng().below(longest - shortest + 1); };
+  bench.reset(length());
   int W = bench.W();
   for (int trial = 0; trial < 5 && !bench.stopped(); ++trial) {
     bench.set_ready(trial % 2 ? ReadyMode::Random : ReadyMode::Always, 0.6);
     write_settings(bench, defaults(bench, trial == 2 ? 1 : 0));
     for (int e = 0; e < 2; ++e) {
       bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W + e, 0.015, 0.015, seed * 100 + trial * 10 + e),
-                           trial % 3 == 0 ? kPaced / 8 : 0, false);
+                           trial % 3 == 0 ? kPaced / 8 : 0);
     }
     bench.run_cycles(300 + bench.rng().below(5000));
-    int started = bench.windows_started(), received = bench.segments_received();
     std::printf("  reset %d at cycle %llu: %d rounds in, %d windows started, %d segments out\n", trial,
-                static_cast<unsigned long long>(bench.cycle()), bench.accepted_beats(), started, received);
+                static_cast<unsigned long long>(bench.cycle()), bench.accepted_beats(), bench.windows_started(),
+                bench.segments_received());
 
     // Setup phase in the last reset cycle, then the first round and the
     // access phase in the first cycle after it
     bench.apb_write(bpreg::kScale, 1, 0);
-    bench.reset(1 + bench.rng().below(5), true);
+    bench.reset(length(), true);
     bench.add_experiment(cqbp::make_experiment(bench.build(), W + trial, 0.01, 0.01, seed * 100 + trial * 10 + 5), 0);
     bench.run(200000);
     bench.apb_expect(bpreg::kScale, 0xffffffffu, 1, "SCALE written in the first cycle");
@@ -636,9 +718,13 @@ bool test_reset_mid_stream(const Options& options) {
     }
     bench.check_idle_registers();
   }
-  bench.summary("reset_mid_stream");
+  bench.summary(name);
   return !bench.failed();
 }
+
+bool test_reset_mid_stream(const Options& options) { return reset_stream(options, 1601, "reset_mid_stream", 2, 5); }
+
+bool test_reset_one_cycle(const Options& options) { return reset_stream(options, 1651, "reset_one_cycle", 1, 1); }
 
 bool test_enable_toggle(const Options& options) {
   uint64_t seed = seed_of(options, 1701);
@@ -671,7 +757,7 @@ bool test_counters_irq(const Options& options) {
   write_settings(bench, defaults(bench, 1, false));
   int W = bench.W();
   for (int e = 0; e < 4; ++e) {
-    bench.add_experiment(cqbp::make_experiment(bench.build(), W + 3 * e, 0.02, 0.02, seed * 100 + e), 0, false);
+    bench.add_experiment(cqbp::make_experiment(bench.build(), W + 3 * e, 0.02, 0.02, seed * 100 + e), 0);
   }
   cqbp::Experiment single = cqbp::make_experiment(bench.build(), 2, 0.0, 0.0, seed);
   bench.add_experiment(closing(single.rounds, false, true), single.data_error_total, 0);
@@ -737,15 +823,11 @@ bool test_perf_latency(const Options& options) {
   // Windows that stop at E_MAX under limit 1
   cqbp::Settings forced = defaults(bench, 1);
   std::vector<Found> dense;
-  auto at_emax = [&bench](const cqbp::WindowResult& r) {
-    return r.osd_ran && r.examined == bench.build().E_MAX;
-  };
   for (int f = 0; f < 4; ++f) {
     Found found;
-    double rate = 0;
-    if (search_dense(bench, 2 * W + f, forced, seed * 1000 + f * 97, 20, at_emax, found, &rate)) {
+    if (search_row_exhaust(bench, forced, seed * 1000 + f * 97, found)) {
       dense.push_back(found);
-      describe("E_MAX window", found, rate);
+      describe("E_MAX window", found, 0.0);
     }
   }
   stimulus(bench, dense.size() == 4, "windows stopping at E_MAX");
@@ -754,16 +836,11 @@ bool test_perf_latency(const Options& options) {
   // then noise again, every experiment's settings written before its first round
   int e = 0;
   for (int n = 0; n < 5; ++n) {
-    bench.add_experiment(cqbp::make_experiment(bench.build(), W + 3 * n + 1, 0.01, 0.01, seed * 100 + e++), kPaced,
-                         false);
+    bench.add_experiment(cqbp::make_experiment(bench.build(), W + 3 * n + 1, 0.01, 0.01, seed * 100 + e++), kPaced);
   }
-  for (const Found& found : dense) {
-    int first = bench.add_experiment(found.experiment, kPaced, false);
-    (void)first;
-  }
+  for (const Found& found : dense) bench.add_experiment(found.experiment, kPaced);
   for (int n = 0; n < 5; ++n) {
-    bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W - n, 0.01, 0.01, seed * 100 + e++), kPaced,
-                         false);
+    bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W - n, 0.01, 0.01, seed * 100 + e++), kPaced);
   }
   int dense_first = 0;
   for (int n = 0; n < 5; ++n) dense_first += W + 3 * n + 1;
@@ -811,6 +888,7 @@ void register_tests() {
   registry.push_back({"register_access", test_register_access, "default"});
   registry.push_back({"register_errors", test_register_errors, "default"});
   registry.push_back({"reset_mid_stream", test_reset_mid_stream, "default"});
+  registry.push_back({"reset_one_cycle", test_reset_one_cycle, "default"});
   registry.push_back({"enable_toggle", test_enable_toggle, "default"});
   registry.push_back({"counters_irq", test_counters_irq, "default"});
   registry.push_back({"perf_stream", test_perf_stream, "perf"});
