@@ -516,6 +516,51 @@ bool test_settings_mid_stream(const Options& options) {
   return finish(bench, "settings_mid_stream");
 }
 
+// A write of ITER_LIMIT whose access phase falls one cycle before, in, or
+// one cycle after window 1's start. A dry run finds the start cycle, and the
+// same seed and stimulus reach it again up to the write.
+bool test_settings_at_start(const Options& options) {
+  uint64_t seed = seed_of(options, 1251);
+  bool ok = true;
+  const int offsets[] = {-1, 0, 1};
+  for (int offset : offsets) {
+    auto prepare = [&](Bench& bench, Found& found) {
+      bench.reset(3);
+      auto slow = [](const cqbp::WindowResult& r) { return r.window == 1 && r.iterations > 1; };
+      bool got = search(bench, 2 * bench.W(), 0.02, 0.02, defaults(bench), seed * 100, 200, slow, found);
+      if (got) bench.add_experiment(found.experiment, 0);
+      return got;
+    };
+    Bench dry(options, seed);
+    Found found;
+    if (!prepare(dry, found)) {
+      stimulus(dry, false, "a second window needing more than one iteration");
+      return finish(dry, "settings_at_start");
+    }
+    dry.run(200000);
+    if (dry.starts().size() < 2) return finish(dry, "settings_at_start");
+    uint64_t start = dry.starts()[1].cycle;
+
+    // The setup phase goes out in the cycle before the access phase
+    Bench bench(options, seed);
+    prepare(bench, found);
+    uint64_t access = start + offset;
+    bench.at_cycle(access - 1, [&bench] { bench.apb_write(bpreg::kIterLimit, 1); });
+    bench.run(200000);
+    int expected = offset < 0 ? 1 : bench.I_MAX();
+    if (bench.starts().size() < 2 || bench.starts()[1].cycle != start) {
+      bench.fail("window 1 did not start in the dry run's cycle " + std::to_string(start));
+    } else if (bench.starts()[1].settings.limit != expected) {
+      bench.fail("window 1 sampled limit " + std::to_string(bench.starts()[1].settings.limit) + " for a write " +
+                 std::to_string(offset) + " cycles from its start, expected " + std::to_string(expected));
+    }
+    std::printf("  write access %+d cycles from the start of window 1 (cycle %llu): limit %d\n", offset,
+                static_cast<unsigned long long>(start), expected);
+    ok = finish(bench, "settings_at_start") && ok;
+  }
+  return ok;
+}
+
 // ============================================================================
 // Registers
 // ============================================================================
@@ -884,6 +929,7 @@ void register_tests() {
   registry.push_back({"protocol_tuser", test_protocol_tuser, "default"});
   registry.push_back({"protocol_tlast", test_protocol_tlast, "default"});
   registry.push_back({"settings_mid_stream", test_settings_mid_stream, "default"});
+  registry.push_back({"settings_at_start", test_settings_at_start, "default"});
   registry.push_back({"register_reset", test_register_reset, "default"});
   registry.push_back({"register_access", test_register_access, "default"});
   registry.push_back({"register_errors", test_register_errors, "default"});
