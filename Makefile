@@ -90,7 +90,7 @@ endef
         $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
         lint-verilator-asap7 lint-slang-asap7 elab-asap7 lint-v2005-seq $(SEQ_BUILDS:%=lint-v2005-%) \
         $(SEQ_BUILDS:%=lint-verilator-%) $(SEQ_BUILDS:%=lint-slang-%) $(SEQ_BUILDS:%=elab-%) \
-        lint-verilator-seq_asap7 lint-slang-seq_asap7 elab-seq_asap7 synth-seq \
+        lint-verilator-seq_asap7 lint-slang-seq_asap7 elab-seq_asap7 synth-seq synth-bposd \
         perf-seq-stream perf-seq-burst
 
 help:
@@ -604,6 +604,30 @@ synth-seq:
 	  --liberty $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS) --macros $(ASAP7_MACROS) \
 	  --macro-limit $(SYNTH_DESIGN_MACROS) --worst-paths 10 \
 	  | tee $(SEQ_SYNTH_DIR)/summary.rpt
+
+# The BP+OSD decoder is synthesized whole at full size, with its own
+# constraints and the design's macro limit.
+BPOSD_SYNTH_DIR    := $(BUILD_DIR)/synth_bposd
+BPOSD_SYNTH_PARAMS := CODE=0 CHECK_TYPE=0
+BPOSD_SYNTH_SDC    := syn/cq_bposd.sdc
+
+synth-bposd:
+	$(call require_tools,$(SYNTH) $(PYTHON))
+	$(call require_macros)
+	$(call require_files,$(BPOSD_ASAP7_LIST) $(BPOSD_SYNTH_SDC) $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS))
+	@mkdir -p $(BPOSD_SYNTH_DIR)
+	@echo "synthesis of $(BPOSD_TOP) ($(BPOSD_SYNTH_PARAMS)), log in $(BPOSD_SYNTH_DIR)/synth.log"
+	@SYN_TOP=$(BPOSD_TOP) SYN_FILELIST=$(BPOSD_ASAP7_LIST) SYN_PARAMS="$(BPOSD_SYNTH_PARAMS)" \
+	  SYN_LIBS="$(ASAP7_WC_LIBS)" SYN_MACRO_LIBS="$(ASAP7_MACRO_LIBS)" \
+	  SYN_MACROS="$(ASAP7_MACROS)" SYN_DONT_USE="$(ASAP7_DONT_USE)" \
+	  SYN_SDC=$(BPOSD_SYNTH_SDC) SYN_OUT=$(BPOSD_SYNTH_DIR) SYN_THREADS=$(SYNTH_THREADS) \
+	  $(SYNTH_RUN) $(BPOSD_SYNTH_DIR)/synth.run.json $(SYNTH_SCRIPT) \
+	  > $(BPOSD_SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -n 40 $(BPOSD_SYNTH_DIR)/synth.log; echo "error: synthesis failed"; exit 1; }
+	@$(PYTHON) $(SYNTH_REPORT) --out $(BPOSD_SYNTH_DIR) --top $(BPOSD_TOP) --log $(BPOSD_SYNTH_DIR)/synth.log \
+	  --liberty $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS) --macros $(ASAP7_MACROS) \
+	  --macro-limit $(SYNTH_DESIGN_MACROS) --worst-paths 10 \
+	  | tee $(BPOSD_SYNTH_DIR)/summary.rpt
 
 # ============================================================================
 # Layout

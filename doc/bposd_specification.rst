@@ -267,20 +267,13 @@ iteration's posteriors as reliabilities.
 --------
 
 Each window variable is placed in one of 16 bins by its posterior, so that
-likely errors come first. The bins are given in the following table.
-
-====== ================== ====== ==================
-Bin    ``P``              Bin    ``P``
-====== ================== ====== ==================
-0      -127 .. -64        8      1
-1      -63 .. -32         9      2 .. 3
-2      -31 .. -16         10     4 .. 7
-3      -15 .. -8          11     8 .. 15
-4      -7 .. -4           12     16 .. 31
-5      -3 .. -2           13     32 .. 63
-6      -1                 14     64 .. 126
-7      0                  15     127
-====== ================== ====== ==================
+likely errors come first: bin ``b = clamp(floor((P + 64) / 8), 0, 15)``.
+Bin 0 holds ``P <= -57``, bin ``b`` from 1 to 14 holds
+``8b - 64 <= P <= 8b - 57``, and bin 15 holds ``P >= 56``. The bins are
+uniform over the range where posteriors settle at the default LLRs, so a
+variable next to an unexplained defect (a posterior a little below the quiet
+values of about 44 for measurement and 57 for data variables) comes before
+quiet variables.
 
 5.3 Candidates and row map
 --------------------------

@@ -48,26 +48,13 @@ module cq_osd_scan #(
   // Bin of a posterior, one-hot
   function [BINS-1:0] bin_of;
     input [7:0] post;
-    reg signed [7:0] p;
+    reg [8:0] offset;
     begin
-      p = post;
+      offset = {post[7], post} + 9'd64;
       bin_of = {BINS{1'b0}};
-      if (p <= -8'sd64) bin_of[0] = 1'b1;
-      else if (p <= -8'sd32) bin_of[1] = 1'b1;
-      else if (p <= -8'sd16) bin_of[2] = 1'b1;
-      else if (p <= -8'sd8) bin_of[3] = 1'b1;
-      else if (p <= -8'sd4) bin_of[4] = 1'b1;
-      else if (p <= -8'sd2) bin_of[5] = 1'b1;
-      else if (p == -8'sd1) bin_of[6] = 1'b1;
-      else if (p == 8'sd0) bin_of[7] = 1'b1;
-      else if (p == 8'sd1) bin_of[8] = 1'b1;
-      else if (p <= 8'sd3) bin_of[9] = 1'b1;
-      else if (p <= 8'sd7) bin_of[10] = 1'b1;
-      else if (p <= 8'sd15) bin_of[11] = 1'b1;
-      else if (p <= 8'sd31) bin_of[12] = 1'b1;
-      else if (p <= 8'sd63) bin_of[13] = 1'b1;
-      else if (p <= 8'sd126) bin_of[14] = 1'b1;
-      else bin_of[15] = 1'b1;
+      if (offset[8]) bin_of[0] = 1'b1;
+      else if (offset[7]) bin_of[15] = 1'b1;
+      else bin_of[offset[6:3]] = 1'b1;
     end
   endfunction
 

@@ -25,22 +25,8 @@ bool Model::in_window(int v, int rounds, bool final) const {
 }
 
 int Model::bin(int p) const {
-  if (p <= -64) return 0;
-  if (p <= -32) return 1;
-  if (p <= -16) return 2;
-  if (p <= -8) return 3;
-  if (p <= -4) return 4;
-  if (p <= -2) return 5;
-  if (p == -1) return 6;
-  if (p == 0) return 7;
-  if (p == 1) return 8;
-  if (p <= 3) return 9;
-  if (p <= 7) return 10;
-  if (p <= 15) return 11;
-  if (p <= 31) return 12;
-  if (p <= 63) return 13;
-  if (p <= 126) return 14;
-  return 15;
+  int b = (p + 64) >> 3;
+  return b < 0 ? 0 : (b > 15 ? 15 : b);
 }
 
 std::vector<int> Model::variable_detectors(int v, int rounds, bool /*final*/) const {
