@@ -62,6 +62,12 @@ define cfg_flags
   -DCQ_MAX_DEFECTS=$(call cfg_m,$(1)) -DCQ_NUM_ENGINES=$(call cfg_e,$(1)) -DCQ_RING_SLOTS=$(call cfg_r,$(1))"
 endef
 
+# Coverage builds: line coverage and the cover points, whose runs in make
+# test give the coverage report its data (dv/coverage)
+COVERAGE_CONFIGS ?= d5z d5x d17z d5z-m32
+COVERAGE_DUMP    := $(addprefix $(DV_DIR)/coverage/,cq_coverage_dump.sv cq_coverage_dump.cpp cq_coverage_bind_decoder.sv)
+cfg_coverage      = $(if $(filter $(1),$(COVERAGE_CONFIGS)),--coverage-line --coverage-user $(COVERAGE_DUMP))
+
 TOP_BIN    = $(BUILD)/top_$(1)/Vcq_decoder
 ENGINE_BIN = $(BUILD)/engine_$(1)/Vcq_cluster_engine
 SIM_BIN    = $(BUILD)/sim_$(1)/Vcq_decoder
@@ -70,9 +76,10 @@ SIM_BIN    = $(BUILD)/sim_$(1)/Vcq_decoder
 # Builds
 # ----------------------------------------------------------------------------
 define top_build
-$(call TOP_BIN,$(1)): $(RTL_LIST) $$(RTL_FILES) $$(CHECKERS) $(TB_SRCS) $(TB_HDRS) $$(MODEL_SRCS) $$(MODEL_HDRS)
+$(call TOP_BIN,$(1)): $(RTL_LIST) $$(RTL_FILES) $$(CHECKERS) $(TB_SRCS) $(TB_HDRS) $$(MODEL_SRCS) $$(MODEL_HDRS) \
+                      $(if $(call cfg_coverage,$(1)),$(COVERAGE_DUMP))
 	@mkdir -p $(BUILD)/top_$(1)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --top-module cq_decoder --Mdir $(BUILD)/top_$(1) \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(call cfg_coverage,$(1)) --top-module cq_decoder --Mdir $(BUILD)/top_$(1) \
 	  $(call cfg_flags,$(1)) -f $(RTL_LIST) $$(CHECKERS) $(TB_SRCS) $$(MODEL_SRCS) \
 	  > $(BUILD)/top_$(1).build.log 2>&1 || (tail -40 $(BUILD)/top_$(1).build.log; exit 1)
 endef
@@ -123,7 +130,7 @@ RUNS := top_d5z_smoke top_d5x_smoke top_d5z_all top_d5x_all \
         $(addprefix top_d17z_,$(TOP_TESTS)) \
         top_d17z_random_b2b.s2 top_d17z_random_b2b.s3 top_d17z_random_paced.s2 \
         top_d17z_mixed.s2 top_d17z_mixed.s3 top_d17z_mixed.s4 \
-        top_d5z-m32_overflow_boundary top_d5z-m32_registers top_d5z-m32_seam_overflow \
+        top_d17z_smoke top_d5z-m32_overflow_boundary top_d5z-m32_registers top_d5z-m32_seam_overflow \
         top_d17x_random_paced top_d17x_final_round_positions \
         sim_d5z_smoke sim_d17z_random_paced \
         engine_d5z_all engine_d5z-m32_all engine_d17z_all engine_d17z_tags.s2 engine_d17z_budget
@@ -142,9 +149,10 @@ EXTRA   ?=
 define run_rule
 $(BUILD)/logs/$(1).log: $(call run_bin,$(1)) FORCE
 	@mkdir -p $(BUILD)/logs
+	@rm -rf $(BUILD)/coverage/$(1) && mkdir -p $(BUILD)/coverage/$(1)
 	@echo "run $(1)"
-	@cd $(BUILD)/logs && timeout 900 $(call run_bin,$(1)) $(RUN_FLAGS) +test=$(call run_test,$(1)) \
-	  $(call run_args,$(1)) $(EXTRA) > $$@ 2>&1; echo "exit $$$$?" >> $$@
+	@cd $(BUILD)/logs && CQ_COVERAGE_PREFIX=$(BUILD)/coverage/$(1)/coverage timeout 900 $(call run_bin,$(1)) \
+	  $(RUN_FLAGS) +test=$(call run_test,$(1)) $(call run_args,$(1)) $(EXTRA) > $$@ 2>&1; echo "exit $$$$?" >> $$@
 	@grep -E '^(PASS|FAIL) ' $$@ | sed 's/^/  $(1): /' || true
 
 .PHONY: run-$(1)
@@ -194,6 +202,25 @@ test-engine: $(foreach r,$(filter engine_%,$(RUNS)),$(BUILD)/logs/$(r).log)
 # Per-test shortcuts: make test-NAME runs one top-level test at D = 17
 $(foreach t,$(TOP_TESTS),$(eval test-$(t): run-top_d17z_$(t)))
 test-smoke: run-top_d5z_smoke run-top_d5x_smoke
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# The runs whose data the coverage report merges: every test of the default
+# and smoke groups in the coverage builds, and at the defect limit of 32 the
+# seam overflow case alone. The D = 17 runs of the limits group and the
+# further seeds write data too, which is not merged.
+COVERAGE_RUNS := top_d5z_all top_d5x_all top_d17z_smoke \
+                 $(addprefix top_d17z_,$(filter-out overflow_boundary registers,$(TOP_TESTS))) \
+                 top_d5z-m32_seam_overflow
+COVERAGE_LOGS := $(foreach r,$(COVERAGE_RUNS),$(BUILD)/logs/$(r).log)
+
+.PHONY: coverage-runs coverage-check
+coverage-runs: $(COVERAGE_LOGS)
+	@$(DV_DIR)/summary.sh $^
+
+coverage-check:
+	@$(DV_DIR)/summary.sh $(COVERAGE_LOGS)
 
 # ----------------------------------------------------------------------------
 # Cycle budget

@@ -9,19 +9,21 @@ COVERAGE_BUILD      ?= $(ROOT)/build/coverage
 COVERAGE_JOBS       ?= $(shell nproc)
 COVERAGE_BLOCKS     ?= decoder,sequencer
 
-# Builds at once (0: every build) and compile jobs of each (0: the
-# testbench makefiles' own)
-COVERAGE_BUILDS     ?= 0
-COVERAGE_BUILD_JOBS ?= 0
+# Testbenches whose coverage runs feed each block, as BLOCK:FOLDER
+COVERAGE_SUITES     ?= decoder:dv,sequencer:dv/seq,sequencer:dv/system
 
-COVERAGE_ARGS = --build $(COVERAGE_BUILD) --blocks $(COVERAGE_BLOCKS)
+COVERAGE_ARGS = --build $(COVERAGE_BUILD) --blocks $(COVERAGE_BLOCKS) --suites $(COVERAGE_SUITES)
 
-.PHONY: coverage coverage-report
+.PHONY: coverage coverage-reuse coverage-report
 
-# Builds, runs, merges and reports; report in build/coverage/report.txt
+# Runs the coverage runs of make test, merges and reports; report in
+# build/coverage/report.txt
 coverage:
-	$(PYTHON) $(COVERAGE_DIR)/coverage.py $(COVERAGE_ARGS) --jobs $(COVERAGE_JOBS) \
-	  --builds $(COVERAGE_BUILDS) --build-jobs $(COVERAGE_BUILD_JOBS)
+	$(PYTHON) $(COVERAGE_DIR)/coverage.py $(COVERAGE_ARGS) --jobs $(COVERAGE_JOBS)
+
+# The same from the data of an earlier make test, as make ci does
+coverage-reuse:
+	$(PYTHON) $(COVERAGE_DIR)/coverage.py $(COVERAGE_ARGS) --reuse
 
 # Report of the last merged data, without new runs
 coverage-report:

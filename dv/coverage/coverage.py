@@ -4,14 +4,18 @@
 # ============================================================================
 """Verilator's line coverage places a point on every statement block and on
 every arm of an if, else and case, and none on a continuous assignment. A line
-counts when a point spans it, and a branch is one arm."""
+counts when a point spans it, and a branch is one arm.
+
+The data comes from the coverage builds of make test. Each testbench makefile
+names the runs to merge (COVERAGE_RUNS), whose data is in
+BUILD/coverage/RUN, and judges their logs (coverage-check). With --reuse the
+data of an earlier make test is read, and must be newer than the RTL;
+otherwise the runs are made first (coverage-runs)."""
 
 import argparse
-import concurrent.futures
 import glob
 import os
 import re
-import shlex
 import shutil
 import subprocess
 import sys
@@ -19,25 +23,14 @@ import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 COVERAGE_DIR = os.path.join(ROOT, "dv", "coverage")
-DV_MAKEFILE = os.path.join(ROOT, "dv", "Makefile")
-SEQ_MAKEFILE = os.path.join(ROOT, "dv", "seq", "Makefile")
-SYSTEM_MAKEFILE = os.path.join(ROOT, "dv", "system", "Makefile")
-SEQ_KNOWN = os.path.join(ROOT, "dv", "seq", "known_failures.txt")
-SYSTEM_KNOWN = os.path.join(ROOT, "dv", "system", "known_issues.tsv")
 EXCLUSIONS = os.path.join(COVERAGE_DIR, "exclusions.tsv")
 TEST_PLAN = os.path.join(ROOT, "doc", "test_plan.rst")
 COVER_REASONS = os.path.join(COVERAGE_DIR, "cover_reasons.tsv")
-DUMP_MODULE = [os.path.join(COVERAGE_DIR, "cq_coverage_dump.sv"), os.path.join(COVERAGE_DIR, "cq_coverage_dump.cpp")]
-DUMP_DECODER = DUMP_MODULE + [os.path.join(COVERAGE_DIR, "cq_coverage_bind_decoder.sv")]
-DUMP_SEQUENCER = DUMP_MODULE + [os.path.join(COVERAGE_DIR, "cq_coverage_bind_sequencer.sv")]
-
 TARGET = 90.0
-CONFIGS = ["d5z", "d5x", "d17z", "d5z-m32"]
-GROUPS = ("default", "smoke")
-# Builds that run the named tests alone, not their default list
-NAMED_TESTS = {"d5z-m32": ["seam_overflow"]}
 BRANCH_KINDS = {"if", "else", "elsif", "case"}
 BLOCKS = ("decoder", "sequencer")
+# Testbenches whose coverage runs feed each block
+SUITES = "decoder:dv,sequencer:dv/seq,sequencer:dv/system"
 # Cover points of the sequencer carry this prefix, the decoder's do not
 SEQ_PREFIX = "c_seq_"
 
@@ -53,7 +46,7 @@ def section_title(block, part):
 
 
 # ============================================================================
-# Builds
+# Runs of the testbenches
 # ============================================================================
 def make_variable(makefile, name):
     command = ["make", "-s", "--no-print-directory", "-f", makefile, "--eval", "print-%: ; $(info $($*))@:", "print-" + name]
@@ -63,144 +56,51 @@ def make_variable(makefile, name):
     return result.stdout.strip()
 
 
-def with_build_jobs(vflags, jobs):
-    if not jobs:
-        return vflags
-    if "--build-jobs" not in vflags:
-        return vflags + " --build-jobs %d" % jobs
-    return re.sub(r"--build-jobs\s+\d+", "--build-jobs %d" % jobs, vflags)
+def parse_suites(text):
+    """(block, folder) of each testbench, from BLOCK:FOLDER words."""
+    suites = []
+    for word in text.split(","):
+        block, _, folder = word.partition(":")
+        if block not in BLOCKS or not folder:
+            fail("--suites takes BLOCK:FOLDER words, with a block of %s: %r" % (" or ".join(BLOCKS), word))
+        makefile = os.path.join(ROOT, folder, "Makefile")
+        if not os.path.exists(makefile):
+            fail("%s is missing" % os.path.relpath(makefile, ROOT))
+        suites.append((block, folder))
+    return suites
 
 
-def make_target(makefile, target, variables):
-    command = ["make", "--no-print-directory", "-f", makefile] + ["%s=%s" % item for item in variables.items()] + [target]
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-    if result.returncode != 0 or not os.path.exists(target):
-        return None, (result.stdout + result.stderr).strip()[-2000:]
-    return target, ""
+def newest_rtl():
+    return max(os.path.getmtime(path) for path in glob.glob(os.path.join(ROOT, "rtl", "*.v*")))
 
 
-def build_jobs(build_dir, blocks, build_jobs_each):
-    """(name, makefile, binary, make variables) of every coverage build."""
-    jobs = []
-    if "decoder" in blocks:
-        vflags = with_build_jobs(make_variable(DV_MAKEFILE, "VFLAGS"), build_jobs_each)
-        vflags += " --coverage-line --coverage-user " + " ".join(DUMP_DECODER)
-        for config in CONFIGS:
-            binary = os.path.join(build_dir, "top_" + config, "Vcq_decoder")
-            jobs.append(("decoder " + config, DV_MAKEFILE, binary, {"BUILD": build_dir, "VFLAGS": vflags}))
-    if "sequencer" in blocks:
-        vflags = with_build_jobs(make_variable(SEQ_MAKEFILE, "VFLAGS"), build_jobs_each)
-        vflags += " --coverage-line --coverage-user " + " ".join(DUMP_SEQUENCER)
-        binary = os.path.join(build_dir, "seq", "rtl", "Vcq_sequencer")
-        jobs.append(("sequencer", SEQ_MAKEFILE, binary, {"BUILD": os.path.join(build_dir, "seq"), "VFLAGS": vflags}))
-        system = {"BUILD": os.path.join(build_dir, "system")}
-        if build_jobs_each:
-            system["JOBS"] = str(build_jobs_each)
-        binary = os.path.join(build_dir, "system", "cov", "Vcq_system_top")
-        jobs.append(("system", SYSTEM_MAKEFILE, binary, system))
-    # Largest builds first, so that a limit on builds at once does not leave
-    # one of them to the end
-    order = {"system": 0, "decoder d17z": 1, "sequencer": 2}
-    jobs.sort(key=lambda job: order.get(job[0], 3))
-    return jobs
-
-
-# ============================================================================
-# Test lists and runs
-# ============================================================================
-def list_decoder_tests(binary, config):
-    result = subprocess.run([binary, "+list"], capture_output=True, text=True)
-    listed = []
-    tests = []
-    for line in result.stdout.splitlines():
-        fields = line.split()
-        if len(fields) == 2:
-            listed.append(fields[0])
-            if fields[1] in GROUPS:
-                tests.append(fields[0])
+def collect(block, folder, reuse, jobs, problems):
+    """The data files of one testbench's coverage runs, with their verdicts
+    checked; (files, count of runs)."""
+    makefile = os.path.join(ROOT, folder, "Makefile")
+    if not reuse:
+        result = subprocess.run(["make", "--no-print-directory", "-C", folder, "coverage-runs", "JOBS=%d" % jobs],
+                                cwd=ROOT, capture_output=True, text=True)
+        if result.returncode != 0:
+            print((result.stdout + result.stderr).strip()[-2000:])
+    result = subprocess.run(["make", "--no-print-directory", "-C", folder, "coverage-check"], cwd=ROOT,
+                            capture_output=True, text=True)
     if result.returncode != 0:
-        fail("%s +list exited with %d" % (binary, result.returncode))
-    if config in NAMED_TESTS:
-        missing = [name for name in NAMED_TESTS[config] if name not in listed]
-        if missing:
-            fail("%s +list lacks %s" % (binary, " ".join(missing)))
-        return list(NAMED_TESTS[config])
-    if not tests:
-        fail("%s +list gave no tests" % binary)
-    return tests
-
-
-def list_names(binary):
-    result = subprocess.run([binary, "+list"], capture_output=True, text=True)
-    names = [line.strip() for line in result.stdout.splitlines() if re.match(r"^[a-z0-9_]+$", line.strip())]
-    if result.returncode != 0 or not names:
-        fail("%s +list gave no tests (exit %d)" % (binary, result.returncode))
-    return names
-
-
-def known_names(path):
-    """Test names of a known-failure list, first field of each row."""
-    if not os.path.exists(path):
-        fail("%s is missing" % path)
-    names = set()
-    with open(path) as handle:
-        for text in handle:
-            if text.strip() and not text.startswith("#"):
-                names.add(text.split()[0])
-    return names
-
-
-def run_test(run, run_flags, data_dir, timeout):
-    """(block, config, test, verdict) of one test run that writes its coverage files."""
-    block, config, binary, test, known = run
-    label = "%s_%s" % (config, test)
-    work = os.path.join(data_dir, label)
-    os.makedirs(work)
-    log_path = os.path.join(data_dir, label + ".log")
-    env = dict(os.environ, CQ_COVERAGE_PREFIX=os.path.join(work, "coverage"))
-    command = [binary] + shlex.split(run_flags[block if block == "decoder" else config]) + ["+test=" + test]
-    with open(log_path, "w") as log:
-        try:
-            result = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT, env=env, timeout=timeout)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            code = None
-    with open(log_path, errors="replace") as log:
-        text = log.read()
-    if code is None:
-        return block, config, test, "time-out"
-    if re.search(r"^PASS ", text, re.M) and code == 0:
-        return block, config, test, "pass"
-    if test in known and re.search(r"^FAIL ", text, re.M) and re.search(r"^\d+ passed, \d+ failed$", text, re.M):
-        return block, config, test, "known failure"
-    return block, config, test, "fail (exit %s)" % code
-
-
-def plan_runs(built, blocks):
-    runs = []
-    if "decoder" in blocks:
-        for config in CONFIGS:
-            binary = built["decoder " + config]
-            runs.extend(("decoder", config, binary, test, set()) for test in list_decoder_tests(binary, config))
-    if "sequencer" in blocks:
-        known = known_names(SEQ_KNOWN)
-        binary = built["sequencer"]
-        runs.extend(("sequencer", "seq", binary, test, known) for test in list_names(binary))
-        # The system list names runs of the lockstep build, top_CASE
-        known = {name[4:] for name in known_names(SYSTEM_KNOWN) if name.startswith("top_")}
-        binary = built["system"]
-        listed = set(list_names(binary))
-        # The cases of make test; the stream and burst runs reach no line or
-        # point beyond them and this testbench, and take longest
-        cases = make_variable(SYSTEM_MAKEFILE, "CASES").split()
-        missing = [case for case in cases if case not in listed]
-        if missing:
-            fail("%s +list lacks %s" % (binary, " ".join(missing)))
-        runs.extend(("sequencer", "system", binary, case, known) for case in cases)
-    # Longest runs first, so that they overlap the short ones
-    order = {"system": 0, "d17z": 1, "seq": 2}
-    runs.sort(key=lambda run: order.get(run[1], 3))
-    return runs
+        print((result.stdout + result.stderr).strip()[-2000:])
+        problems.append("the coverage runs of %s did not pass" % folder)
+    build = make_variable(makefile, "BUILD")
+    runs = make_variable(makefile, "COVERAGE_RUNS").split()
+    files = []
+    oldest = newest_rtl()
+    for run in runs:
+        found = sorted(glob.glob(os.path.join(build, "coverage", run, "*.dat")))
+        if not found:
+            problems.append("%s run %s wrote no coverage data" % (folder, run))
+        stale = [path for path in found if os.path.getmtime(path) < oldest]
+        if stale:
+            problems.append("%s run %s: coverage data older than the RTL, run make test" % (folder, run))
+        files += found
+    return files, len(runs)
 
 
 # ============================================================================
@@ -472,10 +372,9 @@ def main():
     parser = argparse.ArgumentParser(description="Line and branch coverage of the shipped RTL.")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="test runs at once")
-    parser.add_argument("--builds", type=int, default=0, help="builds at once, 0 for all")
-    parser.add_argument("--build-jobs", type=int, default=0, help="compile jobs of each build, 0 for the makefiles' own")
     parser.add_argument("--blocks", default=",".join(BLOCKS), help="decoder, sequencer or both, comma separated")
-    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds of one test run")
+    parser.add_argument("--suites", default=SUITES, help="BLOCK:FOLDER of each testbench, comma separated")
+    parser.add_argument("--reuse", action="store_true", help="read the data of an earlier make test")
     parser.add_argument("--report-only", action="store_true", help="report the merged data of an earlier run")
     args = parser.parse_args()
     begin = time.time()
@@ -483,55 +382,32 @@ def main():
     if not blocks or set(args.blocks.split(",")) - set(BLOCKS):
         fail("--blocks takes %s" % " or ".join(BLOCKS))
 
-    for tool in ("make", "verilator", "verilator_coverage"):
+    for tool in ("make", "verilator_coverage"):
         if shutil.which(tool) is None:
             fail("%s is not on PATH" % tool)
     exclusions = read_exclusions(EXCLUSIONS)
-    data_dir = os.path.join(args.build, "data")
+    os.makedirs(args.build, exist_ok=True)
     merged = {block: os.path.join(args.build, "coverage_%s.dat" % block) for block in blocks}
-    verdicts = []
-    timing = []
+    problems = []
+    counts = []
 
+    # Data of the coverage runs, merged into one file per block
     if not args.report_only:
-        # Builds
-        jobs = build_jobs(args.build, blocks, args.build_jobs)
-        workers = args.builds if args.builds > 0 else len(jobs)
-        step = time.time()
-        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-            results = list(pool.map(lambda job: make_target(job[1], job[2], job[3]), jobs))
-        built = {}
-        for job, (binary, message) in zip(jobs, results):
-            if binary is None:
-                print(message)
-                fail("coverage build %s failed" % job[0])
-            built[job[0]] = binary
-        timing.append("builds %.0f s" % (time.time() - step))
-
-        # Runs, one process per test
-        step = time.time()
-        if os.path.exists(data_dir):
-            shutil.rmtree(data_dir)
-        os.makedirs(data_dir)
-        run_flags = {"decoder": make_variable(DV_MAKEFILE, "RUN_FLAGS")}
-        if "sequencer" in blocks:
-            run_flags["seq"] = make_variable(SEQ_MAKEFILE, "RUN_FLAGS")
-            run_flags["system"] = make_variable(SYSTEM_MAKEFILE, "RUN_FLAGS")
-        runs = plan_runs(built, blocks)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            verdicts = list(pool.map(lambda run: run_test(run, run_flags, data_dir, args.timeout), runs))
-        timing.append("runs %.0f s" % (time.time() - step))
-
-        # Merge, one file per block
+        suites = [suite for suite in parse_suites(args.suites) if suite[0] in blocks]
         for block in blocks:
-            files = sorted(glob.glob(os.path.join(data_dir, "*", "*.dat")))
-            mine = [path for path in files if (os.path.basename(os.path.dirname(path)).split("_")[0] in ("seq", "system")) == (block == "sequencer")]
-            merge(mine, merged[block])
+            files = []
+            for owner, folder in suites:
+                if owner != block:
+                    continue
+                found, runs = collect(block, folder, args.reuse, args.jobs, problems)
+                files += found
+                counts.append("%s %d runs" % (folder, runs))
+            merge(files, merged[block])
             subprocess.run(["verilator_coverage", "--write-info", os.path.join(args.build, "coverage_%s.info" % block), merged[block]],
                            capture_output=True)
 
     # Report, every section of each block
     lines = []
-    problems = []
     tables = []
     for block in blocks:
         if not os.path.exists(merged[block]):
@@ -548,17 +424,11 @@ def main():
             problems.append("%d cover points of the %s's plan are neither hit nor given a reason" % (len(bad), block))
     uncovered(tables, os.path.join(args.build, "uncovered.txt"))
 
-    failed = [verdict for verdict in verdicts if verdict[3] not in ("pass", "known failure")]
-    known = [verdict for verdict in verdicts if verdict[3] == "known failure"]
-    if not verdicts:
+    if args.report_only:
         lines.append("report of the merged data of an earlier run")
     else:
-        lines.append("%d test runs, %d did not pass%s" % (len(verdicts), len(failed),
-                     ": " + ", ".join("%s %s %s" % verdict[1:] for verdict in failed) if failed else ""))
-        if known:
-            lines.append("known failures, listed with their reasons: " + ", ".join("%s %s" % verdict[1:3] for verdict in known))
-        lines.append("wall time %.0f s (%s)" % (time.time() - begin, ", ".join(timing)))
-    problems += ["test run %s %s: %s" % verdict[1:] for verdict in failed]
+        lines.append("data of %s%s, wall time %.0f s" % (", ".join(counts), " from make test" if args.reuse else "",
+                                                         time.time() - begin))
 
     text = "\n".join(lines) + "\n"
     sys.stdout.write(text)

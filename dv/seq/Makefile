@@ -62,30 +62,35 @@ CXX_INCLUDES  := -I$(SEQ_DIR)/tb -I$(SEQ_DIR)/model -I$(DV_DIR)/model
 # ----------------------------------------------------------------------------
 # Builds
 # ----------------------------------------------------------------------------
-# The shipped size (D = 17), one small size, and a build whose time starts
-# 6,000 cycles before it wraps at 2^48, so every test program crosses the
-# wrap. Each has its own RTL and model-only binary.
-SMALL_D     ?= 3
+# The shipped size (D = 17), the small sizes of SMALL_DS, and a build whose
+# time starts 6,000 cycles before it wraps at 2^48, so every test program
+# crosses the wrap. Each has its own RTL and model-only binary.
+SMALL_DS    ?= 3 5
 WRAP_D      ?= 17
 WRAP_RESET  ?= FFFFFFFFE890
-BUILD_NAMES := d17 d$(SMALL_D) wrap
+BUILD_NAMES := d17 $(SMALL_DS:%=d%) wrap
 
 d17_FLAGS               :=
-d$(SMALL_D)_FLAGS       := -GD=$(SMALL_D)
 wrap_FLAGS              := -GD=$(WRAP_D) "-GTIME_RESET=48'h$(WRAP_RESET)"
 d17_DEFINES             := -DCQ_D=17
-d$(SMALL_D)_DEFINES     := -DCQ_D=$(SMALL_D)
 wrap_DEFINES            := -DCQ_D=$(WRAP_D) -DCQ_TIME_RESET=0x$(WRAP_RESET)ull
+$(foreach d,$(SMALL_DS),$(eval d$(d)_FLAGS := -GD=$(d))$(eval d$(d)_DEFINES := -DCQ_D=$(d)))
 
 # The D = 17 binary keeps its folder, which the mutant runs read.
 d17_DIR                 := rtl
-d$(SMALL_D)_DIR         := rtl_d$(SMALL_D)
 wrap_DIR                := rtl_wrap
+$(foreach d,$(SMALL_DS),$(eval d$(d)_DIR := rtl_d$(d)))
 
 # Builds that make test and test-seeds run on the RTL; the others run
 # against the model alone until their RTL is in
-RTL_BUILDS   ?= d17 d$(SMALL_D) wrap
+RTL_BUILDS   ?= $(BUILD_NAMES)
 MODEL_BUILDS ?= $(filter-out $(RTL_BUILDS),$(BUILD_NAMES))
+
+# Coverage builds: line coverage and the cover points, whose runs in make
+# test give the coverage report its data (dv/coverage)
+COVERAGE_BUILDS ?= d17
+COVERAGE_DUMP   := $(addprefix $(DV_DIR)/coverage/,cq_coverage_dump.sv cq_coverage_dump.cpp cq_coverage_bind_sequencer.sv)
+build_coverage   = $(if $(filter $(1),$(COVERAGE_BUILDS)),--coverage-line --coverage-user $(COVERAGE_DUMP))
 
 rtl_bin   = $(BUILD)/$($(1)_DIR)/Vcq_sequencer
 model_bin = $(BUILD)/model_$(1)/seq_tb
@@ -97,9 +102,10 @@ RTL_DEPS   = $(wildcard $(RTL_LIST)) $(RTL_FILES) $(ROOT)/rtl/cq_seq_defs.vh $(R
 MODEL_DEPS = $(TB_SRCS) $(TB_HDRS) $(SEQ_MODEL_SRCS) $(SEQ_MODEL_HDRS) $(DEC_MODEL_SRCS) $(DEC_MODEL_HDRS)
 
 define rtl_build
-$(call rtl_bin,$(1)): $(RTL_DEPS)
+$(call rtl_bin,$(1)): $(RTL_DEPS) $(if $(call build_coverage,$(1)),$(COVERAGE_DUMP))
 	@mkdir -p $(BUILD)/$($(1)_DIR)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $($(1)_FLAGS) --top-module cq_sequencer --Mdir $(BUILD)/$($(1)_DIR) \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(call build_coverage,$(1)) $($(1)_FLAGS) --top-module cq_sequencer \
+	  --Mdir $(BUILD)/$($(1)_DIR) \
 	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SEQ_RTL $($(1)_DEFINES)" \
 	  $(RTL_ARGS) $(CHECKERS) $(TB_SRCS) $(SEQ_MODEL_SRCS) $(DEC_MODEL_SRCS) \
 	  > $(BUILD)/$(1).build.log 2>&1 || (tail -40 $(BUILD)/$(1).build.log; exit 1)
@@ -127,14 +133,18 @@ $(SIM_BIN): $(RTL_DEPS)
 # ----------------------------------------------------------------------------
 # One run of a binary: TEST in its build, the log named by the build. A named
 # test runs only in the builds that list it, and a name no build lists fails.
+# A coverage build writes its data under coverage/, named by the log.
 # $(1) binary, $(2) log, $(3) extra arguments
 define run_one
 tests=$(TEST); \
 if [ "$(TEST)" != all ]; then \
   tests=$$($(1) +list | grep -Fx -f <(echo "$(TEST)" | tr , '\n') | paste -sd, -); \
 fi; \
+data=$(BUILD)/coverage/$(basename $(notdir $(2))); rm -rf $$data; \
 if [ -n "$$tests" ]; then \
-  (cd $(BUILD)/logs && $(1) $(3) +test=$$tests $(EXTRA) > $(2) 2>&1; echo "exit $$?" >> $(2)); \
+  mkdir -p $$data; \
+  (cd $(BUILD)/logs && CQ_COVERAGE_PREFIX=$$data/coverage $(1) $(3) +test=$$tests $(EXTRA) > $(2) 2>&1; \
+   echo "exit $$?" >> $(2)); \
 else rm -f $(2); fi
 endef
 
@@ -191,6 +201,17 @@ test-model: $(foreach name,$(BUILD_NAMES),$(call model_bin,$(name)))
 	@mkdir -p $(BUILD)/logs && rm -f $(BUILD)/logs/run_*.log
 	@$(foreach name,$(BUILD_NAMES),$(call run_one,$(call model_bin,$(name)),$(BUILD)/logs/run_$(name)_model.log,$(SEED_ARG));)
 	@$(check_named) $(SUMMARY) /dev/null $(BUILD)/logs/run_*.log
+
+# Coverage: the runs whose data the coverage report merges
+COVERAGE_RUNS := $(addprefix run_,$(COVERAGE_BUILDS))
+COVERAGE_LOGS := $(foreach r,$(COVERAGE_RUNS),$(BUILD)/logs/$(r).log)
+
+.PHONY: coverage-runs coverage-check
+coverage-runs:
+	@$(MAKE) --no-print-directory test RTL_BUILDS="$(COVERAGE_BUILDS)" MODEL_BUILDS= TEST=all
+
+coverage-check:
+	@$(SUMMARY) $(KNOWN) $(COVERAGE_LOGS)
 
 list: $(foreach name,$(BUILD_NAMES),$(call model_bin,$(name)))
 	@$(foreach name,$(BUILD_NAMES),echo "$(name):"; $(call model_bin,$(name)) +list | sed 's/^/  /';)

@@ -48,7 +48,7 @@ CXX_INCLUDES := -I$(SYS_DIR) -I$(ROOT)/dv/seq/model -I$(ROOT)/dv/seq/tb -I$(ROOT
 
 SYS_BIN  := $(BUILD)/top/Vcq_system_top
 PAIR_BIN := $(BUILD)/pair/Vcq_system_pair
-COV_BIN  := $(BUILD)/cov/Vcq_system_top
+COV_BIN  := $(SYS_BIN)
 SIM_BIN  := $(BUILD)/sim/Vcq_system_top
 
 # ----------------------------------------------------------------------------
@@ -59,11 +59,16 @@ $(SYS_LIST): $(DEC_LIST) $(SEQ_LIST)
 	@test -f $(SEQ_LIST) || (echo "missing $(SEQ_LIST)"; exit 1)
 	cat $(DEC_LIST) $(SEQ_LIST) | awk 'NF && !seen[$$0]++' > $@
 
-# Sequencer RTL with the model in lockstep
+# Sequencer RTL with the model in lockstep. The build carries line coverage
+# and the cover points, and each run writes its data in its own folder under
+# coverage/, from which the cases give the coverage report the sequencer's
+# data from the system (dv/coverage).
+COVERAGE_VFLAGS ?= --coverage-line --coverage-user
+
 $(SYS_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh $(ROOT)/rtl/cq_seq_time.vh \
             $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(BUILD)/top
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --top-module cq_system_top --Mdir $(BUILD)/top \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(COVERAGE_VFLAGS) --top-module cq_system_top --Mdir $(BUILD)/top \
 	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SYSTEM_SEQ_RTL" \
 	  -f $(SYS_LIST) $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
 	  > $(BUILD)/top.build.log 2>&1 || (tail -40 $(BUILD)/top.build.log; exit 1)
@@ -78,16 +83,6 @@ $(SIM_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_L
 	  -f $(SYS_LIST) $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
 	  > $(BUILD)/sim.build.log 2>&1 || (tail -40 $(BUILD)/sim.build.log; exit 1)
 
-# The same build with line coverage and the cover points, for the coverage
-# report
-$(COV_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh $(ROOT)/rtl/cq_seq_time.vh \
-            $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS)
-	@mkdir -p $(BUILD)/cov
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --coverage-line --coverage-user --top-module cq_system_top --Mdir $(BUILD)/cov \
-	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SYSTEM_SEQ_RTL" \
-	  -f $(SYS_LIST) $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
-	  > $(BUILD)/cov.build.log 2>&1 || (tail -40 $(BUILD)/cov.build.log; exit 1)
-
 # The sequencer model in place of its RTL, driving both decoders
 $(PAIR_BIN): $(call list_files,$(DEC_LIST)) $(SYS_DIR)/cq_system_pair.sv $(DEC_CHECKERS) $(TB_SRCS) $(TB_HDRS) \
              $(MODEL_SRCS) $(MODEL_HDRS)
@@ -97,11 +92,10 @@ $(PAIR_BIN): $(call list_files,$(DEC_LIST)) $(SYS_DIR)/cq_system_pair.sv $(DEC_C
 	  -f $(DEC_LIST) $(SYS_DIR)/cq_system_pair.sv $(DEC_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
 	  > $(BUILD)/pair.build.log 2>&1 || (tail -40 $(BUILD)/pair.build.log; exit 1)
 
-.PHONY: build build-pair build-cov build-sim
+.PHONY: build build-pair build-sim
 build: $(SYS_BIN)
 build-sim: $(SIM_BIN)
 build-pair: $(PAIR_BIN)
-build-cov: $(COV_BIN)
 
 # ----------------------------------------------------------------------------
 # Runs
@@ -128,9 +122,10 @@ run_args = $(if $(call run_seed,$(1)),+seed=$(call run_seed,$(1)),$(SEED_ARG))
 define run_rule
 $(BUILD)/logs/$(1).log: $(call run_bin,$(1)) FORCE
 	@mkdir -p $(BUILD)/logs
+	@rm -rf $(BUILD)/coverage/$(1) && mkdir -p $(BUILD)/coverage/$(1)
 	@echo "run $(1)"
-	@cd $(BUILD)/logs && timeout 3600 $(call run_bin,$(1)) $(RUN_FLAGS) +test=$(call run_test,$(1)) \
-	  $(call run_args,$(1)) $(EXTRA) > $$@ 2>&1; echo "exit $$$$?" >> $$@
+	@cd $(BUILD)/coverage/$(1) && timeout 3600 $(call run_bin,$(1)) \
+	  $(RUN_FLAGS) +test=$(call run_test,$(1)) $(call run_args,$(1)) $(EXTRA) > $$@ 2>&1; echo "exit $$$$?" >> $$@
 	@grep -E '^(PASS|FAIL) |figure' $$@ | sed 's/^/  $(1): /' || true
 
 .PHONY: run-$(1)
@@ -166,6 +161,17 @@ test-sim: $(foreach r,$(SIM_RUNS),$(BUILD)/logs/$(r).log)
 
 test-pair: $(foreach r,$(PAIR_RUNS),$(BUILD)/logs/$(r).log)
 	@$(SYS_DIR)/summary.sh $^
+
+# Coverage: the runs whose data the coverage report merges
+COVERAGE_RUNS := $(CASE_RUNS)
+COVERAGE_LOGS := $(foreach r,$(COVERAGE_RUNS),$(BUILD)/logs/$(r).log)
+
+.PHONY: coverage-runs coverage-check
+coverage-runs: $(COVERAGE_LOGS)
+	@$(SYS_DIR)/summary.sh $^
+
+coverage-check:
+	@$(SYS_DIR)/summary.sh $(COVERAGE_LOGS)
 
 # Line coverage of the sequencer's units over the cases and both targets
 COV_TESTS := $(CASES) stream_z stream_x burst_z burst_x
