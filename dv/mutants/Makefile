@@ -15,12 +15,17 @@ MUTANT_UNITS ?=
 MUTANT_BLOCK ?=
 DRAW_ARGS    ?=
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-draw mutants-record
 
-# Results go to build/mutants/results.txt, never into the table.
+# Results go to build/mutants/results.txt, never into the table. The test
+# that killed each row goes to build/mutants/kills.tsv, and mutants-record
+# copies those into the table's kill column, which the next run tries first.
 mutants:
 	$(PYTHON) $(MUTANTS_DIR)/run.py --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) \
 	  $(if $(MUTANT_BLOCK),--block $(MUTANT_BLOCK))
+
+mutants-record:
+	$(PYTHON) $(MUTANTS_DIR)/run.py --record
 
 # A first draw writes the table, a later one (DRAW_ARGS=--add) only adds rows.
 mutants-draw:

@@ -52,7 +52,7 @@ SEQ_TEST = "seq_d17_all"
 # draw spreads. A draw over few units can raise it (--max-per-unit).
 MAX_PER_UNIT = 3
 
-COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "waiver"]
+COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "waiver", "kill"]
 
 HEADER = [
     "# Mutant table: deliberate test bugs.",
@@ -731,6 +731,7 @@ def main():
                 "new": new_line.strip(),
                 "test": test_of(candidate.unit),
                 "waiver": "-",
+                "kill": "-",
             }
         )
         next_id += 1

@@ -8,9 +8,12 @@ error and a wall-clock time-out are no kill. The test column may name several
 runs joined by + (top_d5z_all+top_d5x_all); any one of them kills the row, each
 judged against its own baseline, and they run in table order. Sequencer rows
 (seq_d17_all) build through dv/seq/Makefile, the decoder's through dv/Makefile.
-A row whose waiver column begins "equivalent, proved by make -C dv/mutants
-equiv-ID" runs that target in place of its test, and is equivalent only when
-the target exits 0."""
+The kill column names the test that killed the row on its last recorded run,
+as RUN:TEST. That test runs first and alone, and only when it does not kill
+does the whole run follow, which stops at its first failing test. The baseline
+is taken from the shared builds and logs of make test. A row whose waiver
+column begins "equivalent, proved by make -C dv/mutants equiv-ID" runs that
+target in place of its test, and is equivalent only when the target exits 0."""
 
 import argparse
 import concurrent.futures
@@ -30,7 +33,7 @@ DV_MAKEFILE = os.path.join(ROOT, "dv", "Makefile")
 SEQ_MAKEFILE = os.path.join(ROOT, "dv", "seq", "Makefile")
 MUTANTS_DIR = os.path.join(ROOT, "dv", "mutants")
 
-COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "waiver"]
+COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "waiver", "kill"]
 
 # Makefile, build folder in the copy and binary of each kind of run
 KINDS = {
@@ -42,10 +45,19 @@ KINDS = {
 # dv/seq/Makefile builds the sequencer at its shipped size only.
 SEQ_CONFIGS = {"d17"}
 
-# Units of each block, for --block
-SEQ_PREFIX = "cq_seq_"
-SEQ_TOP = "cq_sequencer"
-BLOCKS = ("decoder", "sequencer")
+# Compiler optimization of the copies' builds. Their compile costs more than
+# their few test runs, and -O1 compiles in about two thirds of the time of -O2.
+COPY_OPT = "-O1"
+
+# Logs of make test that serve as the baseline of a run, under build/
+SHARED_LOGS = {"seq_d17_all": "seq/logs/run_d17.log"}
+KILLS = os.path.join(WORK, "kills.tsv")
+SHARED = {"top": "build/dv", "engine": "build/dv", "seq": "build/seq"}
+
+# Unit name prefixes of each block, for --block; a unit that matches none is
+# the decoder's
+BLOCK_UNITS = {"sequencer": ("cq_seq_", "cq_sequencer")}
+BLOCKS = ("decoder",) + tuple(BLOCK_UNITS)
 
 RESULT_LINE = re.compile(r"^(PASS|FAIL) (\S+)")
 CLOSING_LINE = re.compile(r"^\d+ passed, \d+ failed$")
@@ -85,6 +97,17 @@ def tests_of(row):
     return names
 
 
+def kill_of(row):
+    """(run, test) of the kill column, or None when it is empty."""
+    text = row.get("kill", "-")
+    if text in ("", "-"):
+        return None
+    name, _, test = text.partition(":")
+    if not test or name not in tests_of(row):
+        raise SystemExit("error: row %s: kill %s is not RUN:TEST of a run in its test column" % (row["id"], text))
+    return name, test
+
+
 def split_test(name):
     """top_d5z_all gives (top, d5z, all), as the run names of dv/Makefile."""
     parts = name.split("_", 2)
@@ -104,7 +127,7 @@ def proof_of(row):
 
 
 def block_of(unit):
-    return "sequencer" if unit.startswith(SEQ_PREFIX) or unit == SEQ_TOP else "decoder"
+    return next((block for block, prefixes in BLOCK_UNITS.items() if unit.startswith(prefixes)), "decoder")
 
 
 # ============================================================================
@@ -140,7 +163,10 @@ def binary_of(copy_dir, kind, config):
 
 
 def build(copy_dir, kind, config, vflags, timeout):
-    """(ok, message) of one build of the copy through the kind's makefile."""
+    """(ok, message) of one build of the copy through the kind's makefile.
+
+    The copies build without coverage, and with the faster compile of
+    MUTANT_CXX_OPT, because a row runs few tests."""
     makefile, folder, _ = KINDS[kind]
     target = binary_of(copy_dir, kind, config)
     command = [
@@ -151,6 +177,8 @@ def build(copy_dir, kind, config, vflags, timeout):
         "ROOT=" + copy_dir,
         "BUILD=" + os.path.join(copy_dir, folder),
         "VFLAGS=" + vflags,
+        "COVERAGE_CONFIGS=",
+        "COVERAGE_BUILDS=",
         target,
     ]
     try:
@@ -163,12 +191,26 @@ def build(copy_dir, kind, config, vflags, timeout):
     return True, ""
 
 
-def run(copy_dir, kind, config, test, run_flags, timeout, log_name, stop_on=None):
+def read_log(path):
+    """Results of a finished log in run order, and whether it closed."""
+    tests = {}
+    closed = False
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            match = RESULT_LINE.match(line)
+            if match:
+                tests[match.group(2)] = match.group(1)
+            closed = closed or bool(CLOSING_LINE.match(line))
+    return tests, closed
+
+
+def run(copy_dir, kind, config, test, run_flags, timeout, log_name, stop_on=None, binary=None):
     """(status, tests, reasons, reason): status is done, crashed, stopped or timeout.
 
     With stop_on, the run ends at the first of those tests that fails, since
     that failure already decides the row."""
-    command = [binary_of(copy_dir, kind, config)] + shlex.split(run_flags) + ["+test=" + test]
+    command = [binary or binary_of(copy_dir, kind, config)] + shlex.split(run_flags) + ["+test=" + test]
     log_path = os.path.join(copy_dir, log_name)
     tests = {}
     reasons = {}
@@ -222,37 +264,55 @@ def run(copy_dir, kind, config, test, run_flags, timeout, log_name, stop_on=None
 # ============================================================================
 # Baseline
 # ============================================================================
-def baseline(tests_needed, run_flags, vflags, args):
-    """Per test name, the tests that pass on the unchanged RTL, or an error.
+def shared_binary(kind, config):
+    _, _, program = KINDS[kind]
+    return os.path.join(ROOT, SHARED[kind], program % config if "%s" in program else program)
 
-    The few baseline builds keep the parallel compile of their makefiles."""
+
+def baseline(tests_needed, run_flags, args):
+    """Per test name, the tests that pass on the unchanged RTL in run order,
+    or None, and a note.
+
+    The binaries are those of make test, built by its makefiles when they are
+    not up to date, and a log of make test newer than its binary is read in
+    place of a run."""
     copy_dir = os.path.join(WORK, "baseline")
-    prepare(copy_dir)
-    configs = sorted({split_test(name)[:2] for name in tests_needed})
-
-    def build_config(config):
-        kind = config[0]
-        if vflags[kind] is None:
-            return False, missing_makefile(kind)
-        return build(copy_dir, kind, config[1], vflags[kind], args.build_timeout)
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(configs))) as pool:
-        builds = dict(zip(configs, pool.map(build_config, configs)))
+    if os.path.exists(copy_dir):
+        shutil.rmtree(copy_dir)
+    os.makedirs(copy_dir)
     passing = {}
     for name in sorted(tests_needed):
         kind, config, test = split_test(name)
-        ok, message = builds[(kind, config)]
-        if not ok:
-            passing[name] = (None, "baseline does not build: " + message)
+        makefile = KINDS[kind][0]
+        binary = shared_binary(kind, config)
+        if not os.path.exists(makefile):
+            passing[name] = (None, "baseline does not build: " + missing_makefile(kind))
             continue
-        status, tests, reasons, reason = run(copy_dir, kind, config, test, run_flags[kind], args.timeout, name + ".log")
-        good = {test_name for test_name, result in tests.items() if result == "PASS"}
+        current = subprocess.run(["make", "-q", "--no-print-directory", "-f", makefile, binary], cwd=ROOT,
+                                 capture_output=True).returncode == 0
+        if not current:
+            result = subprocess.run(["make", "--no-print-directory", "-f", makefile, binary], cwd=ROOT,
+                                    capture_output=True, text=True)
+            if result.returncode != 0 or not os.path.exists(binary):
+                lines = [line for line in (result.stdout + result.stderr).splitlines() if "rror" in line]
+                passing[name] = (None, "baseline does not build: " + (lines[0] if lines else "build failed")[:160])
+                continue
+        log = os.path.join(ROOT, "build", SHARED_LOGS.get(name, "dv/logs/%s.log" % name))
+        tests, closed = {}, False
+        if os.path.exists(log) and os.path.getmtime(log) >= os.path.getmtime(binary):
+            tests, closed = read_log(log)
+        status, reason = "done", ""
+        if not closed:
+            log = os.path.join(copy_dir, name + ".log")
+            status, tests, _, reason = run(copy_dir, kind, config, test, run_flags[kind], args.timeout, name + ".log",
+                                           binary=binary)
+        good = [test_name for test_name, result in tests.items() if result == "PASS"]
         failing = sorted(test_name for test_name, result in tests.items() if result == "FAIL")
-        note = ""
+        note = "from " + os.path.relpath(log, ROOT)
         if status != "done":
             note = "baseline %s: %s" % (status, reason)
         elif failing:
-            note = "fails on the unchanged RTL, not counted: " + ", ".join(failing)
+            note += ", fails on the unchanged RTL, not counted: " + ", ".join(failing)
         passing[name] = (good if good else None, note)
     return passing
 
@@ -263,7 +323,7 @@ def baseline(tests_needed, run_flags, vflags, args):
 def mutate(row, run_flags, vflags, passing, args):
     begin = time.time()
     result = dict(row)
-    result.update(status="", detail="", seconds=0.0)
+    result.update(status="", detail="", seconds=0.0, found="-")
     copy_dir = os.path.join(WORK, row["id"])
 
     # A proved row runs its proof, and its test is not built
@@ -278,12 +338,19 @@ def mutate(row, run_flags, vflags, passing, args):
         result.update(status="line gone", detail="line %s is not the old text" % row["line"])
         return finish(result, begin)
 
-    # Build and run each test; the first that kills decides the row
+    # Build and run each test, the run of the recorded kill first; the first
+    # that kills decides the row
+    kill = kill_of(row)
+    names = tests_of(row)
+    if kill:
+        names = [kill[0]] + [name for name in names if name != kill[0]]
     verdicts = []
-    for name in tests_of(row):
-        verdict = judge(copy_dir, name, run_flags, vflags, passing, args)
-        verdicts.append((name, verdict))
+    for name in names:
+        verdict = judge(copy_dir, name, run_flags, vflags, passing, args, kill[1] if kill and kill[0] == name else None)
+        verdicts.append((name, verdict[:2]))
         if verdict[0] == "killed":
+            if verdict[2]:
+                result["found"] = "%s:%s" % (name, verdict[2])
             break
     killed = [(name, v) for name, v in verdicts if v[0] == "killed"]
     several = "+" in row["test"]
@@ -332,42 +399,55 @@ def prove(target, args):
     return "equivalent", "make %s: %d checks exit 0" % (target, len(checks))
 
 
-def judge(copy_dir, name, run_flags, vflags, passing, args):
-    """(status, detail) of one test of a row on the mutated copy."""
+def judge(copy_dir, name, run_flags, vflags, passing, args, first=None):
+    """(status, detail, killing test) of one test of a row on the mutated copy.
+
+    With first, that test runs alone before the whole run."""
     kind, config, test = split_test(name)
     if vflags[kind] is None:
-        return "no baseline", missing_makefile(kind)
+        return "no baseline", missing_makefile(kind), None
     ok, message = build(copy_dir, kind, config, vflags[kind], args.build_timeout)
     if not ok:
         # A build that fails on the unchanged RTL as well says nothing of the row.
         good, note = passing.result()[name]
         if good is None and note.startswith("baseline does not build"):
-            return "no baseline", note
-        return "does not build", message
+            return "no baseline", note, None
+        return "does not build", message, None
     good, note = passing.result()[name]
     if good is None:
-        return "no baseline", note
+        return "no baseline", note, None
+
+    # The recorded kill alone; a time-out or a pass leaves the row to the whole run
+    if first in good:
+        status, tests, reasons, reason = run(
+            copy_dir, kind, config, first, run_flags[kind], args.timeout, name + ".kill.log", {first}
+        )
+        if status == "stopped" or tests.get(first) == "FAIL":
+            why = reasons.get(first)
+            return "killed", "%s%s" % (first, ": " + why if why else ""), first
+        if status == "crashed":
+            return "killed", "simulation crashed in %s, %s" % (first, reason), first
 
     # Run; a failure seen before a time-out still kills
     status, tests, reasons, reason = run(
-        copy_dir, kind, config, test, run_flags[kind], args.timeout, name + ".log", good
+        copy_dir, kind, config, test, run_flags[kind], args.timeout, name + ".log", set(good)
     )
     if status in ("timeout", "stopped"):
-        failed = sorted(test_name for test_name in good if tests.get(test_name) == "FAIL")
+        failed = [test_name for test_name in good if tests.get(test_name) == "FAIL"]
     else:
-        failed = sorted(test_name for test_name in good if tests.get(test_name) != "PASS")
+        failed = [test_name for test_name in good if tests.get(test_name) != "PASS"]
     if status == "timeout" and not failed:
-        return "timeout", reason
+        return "timeout", reason, None
     if failed:
         first = failed[0]
         why = reasons.get(first) or ("not reached, " + reason if status == "crashed" else "")
         names = first if len(failed) == 1 else "%s and %d more" % (first, len(failed) - 1)
         if status == "timeout":
             names += " (later tests cut by the wall-clock time-out)"
-        return "killed", "%s%s" % (names, ": " + why if why else "")
+        return "killed", "%s%s" % (names, ": " + why if why else ""), first
     if status == "crashed":
-        return "killed", "simulation crashed, " + reason
-    return "survived", "%d tests pass" % len(good)
+        return "killed", "simulation crashed, " + reason, None
+    return "survived", "%d tests pass" % len(good), None
 
 
 def missing_makefile(kind):
@@ -451,6 +531,30 @@ def report(results, passing, elapsed, out):
     return failed == 0 and duds == 0
 
 
+def record(path):
+    """Rewrites the kill column of the table from the last run's kills, every
+    other field and line as it was."""
+    if not os.path.exists(KILLS):
+        print("error: %s is missing, run make mutants first" % KILLS)
+        return 1
+    with open(KILLS) as handle:
+        kills = dict(line.rstrip("\n").split("\t") for line in handle if line.strip())
+    lines = []
+    changed = 0
+    with open(path) as handle:
+        for text in handle:
+            fields = text.rstrip("\n").split("\t")
+            if not text.startswith("#") and len(fields) == len(COLUMNS) and fields[0] in kills:
+                changed += fields[-1] != kills[fields[0]]
+                fields[-1] = kills[fields[0]]
+                text = "\t".join(fields) + "\n"
+            lines.append(text)
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    print("%d kills written, %d changed" % (len(kills), changed))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the mutant table.")
     parser.add_argument("--table", default=TABLE)
@@ -465,7 +569,11 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the build folders of the mutants")
     parser.add_argument("--results", default=os.path.join(WORK, "results.txt"))
     parser.add_argument("--apply-to", default="", help="write a copy of rtl/ with the row of --only applied, and stop")
+    parser.add_argument("--record", action="store_true", help="write the kills of the last run into the kill column")
     args = parser.parse_args()
+
+    if args.record:
+        return record(args.table)
 
     if args.apply_to:
         rows = [row for row in read_table(args.table) if row["id"] == args.only]
@@ -513,11 +621,12 @@ def main():
         run_flags[kind] = make_variable("RUN_FLAGS", makefile)
         full_vflags[kind] = make_variable("VFLAGS", makefile)
         vflags[kind] = re.sub(r"--build-jobs\s+\d+", "--build-jobs 1", full_vflags[kind])
+        vflags[kind] = re.sub(r"\bOPT_(FAST|SLOW|GLOBAL)=\S+", lambda m: "OPT_%s=%s" % (m.group(1), COPY_OPT), vflags[kind])
     os.makedirs(WORK, exist_ok=True)
 
     # The baseline builds beside the first mutants and is waited for before judging
     with concurrent.futures.ThreadPoolExecutor(max_workers=1) as single:
-        passing = single.submit(baseline, needed, run_flags, full_vflags, args)
+        passing = single.submit(baseline, needed, run_flags, args)
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
             futures = [pool.submit(mutate, row, run_flags, vflags, passing, args) for row in rows]
             results = []
@@ -526,6 +635,10 @@ def main():
                 print("  %s %s %s" % (result["id"], result["status"], result["detail"]), flush=True)
                 results.append(result)
         passing = passing.result()
+    with open(KILLS, "w") as handle:
+        for result in results:
+            if result["found"] != "-":
+                handle.write("%s\t%s\n" % (result["id"], result["found"]))
     ok = report(results, passing, time.time() - begin, args.results)
     return 0 if ok else 1
 
