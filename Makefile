@@ -40,6 +40,34 @@ PARAMS_seq_d3   := D=3
 PARAMS_seq_d5   := D=5
 
 # ----------------------------------------------------------------------------
+# Blocks for lint and the synthesis lint
+# ----------------------------------------------------------------------------
+# Each block names its top, its file lists, its shipped builds, the build of
+# its asap7 view and the builds that the Verilog-2005 parse reads. Every build
+# name is unique across the blocks. A new block joins by this list and its
+# own lines.
+LINT_BLOCKS         := decoder sequencer
+
+decoder_TOP         := $(TOP)
+decoder_LIST        := $(RTL_LIST)
+decoder_ASAP7_LIST  := $(ASAP7_LIST)
+decoder_BUILDS      := $(BUILDS)
+decoder_ASAP7       := asap7
+decoder_V2005       := d3
+PARAMS_asap7        := $(PARAMS_d17)
+
+sequencer_TOP       := $(SEQ_TOP)
+sequencer_LIST      := $(SEQ_LIST)
+sequencer_ASAP7_LIST := $(SEQ_ASAP7_LIST)
+sequencer_BUILDS    := $(SEQ_BUILDS)
+sequencer_ASAP7     := seq_asap7
+sequencer_V2005     := $(SEQ_BUILDS)
+PARAMS_seq_asap7    := $(PARAMS_seq_d17)
+
+LINT_BUILDS   = $(foreach block,$(LINT_BLOCKS),$($(block)_BUILDS) $($(block)_ASAP7))
+V2005_BUILDS  = $(foreach block,$(LINT_BLOCKS),$($(block)_V2005))
+
+# ----------------------------------------------------------------------------
 # Open lint tools
 # ----------------------------------------------------------------------------
 VERILATOR       ?= verilator
@@ -47,8 +75,6 @@ SLANG           ?= slang
 LINT_DIR        := $(BUILD_DIR)/lint
 VERILATOR_WAIVERS := lint/verilator.vlt
 SLANG_WAIVERS   := lint/slang.f
-VERILATOR_LINT   = $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS)
-SLANG_LINT       = $(SLANG) --quiet -Werror --top $(TOP) -f $(SLANG_WAIVERS)
 
 # Verible formatting and style of every RTL file
 VERIBLE_FORMAT  ?= verible-verilog-format
@@ -87,11 +113,8 @@ endef
 .PHONY: ci test-total $(TEST_NAMES:%=suite-%) ci-step-lint ci-step-formal ci-step-coverage ci-step-mutants \
         tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal equiv coverage mutants elab synth clean help \
         pnr pnr-unit gate gate-smoke gate-reset gate-seq-smoke gate-seq-reset \
-        $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
-        lint-verilator-asap7 lint-slang-asap7 elab-asap7 lint-v2005-seq $(SEQ_BUILDS:%=lint-v2005-%) \
-        $(SEQ_BUILDS:%=lint-verilator-%) $(SEQ_BUILDS:%=lint-slang-%) $(SEQ_BUILDS:%=elab-%) \
-        lint-verilator-seq_asap7 lint-slang-seq_asap7 elab-seq_asap7 synth-seq \
-        perf-seq-stream perf-seq-burst
+        $(LINT_BUILDS:%=lint-verilator-%) $(LINT_BUILDS:%=lint-slang-%) $(LINT_BUILDS:%=elab-%) \
+        $(V2005_BUILDS:%=lint-v2005-%) synth-seq perf-seq-stream perf-seq-burst
 
 help:
 	@echo "make lint   Verilator and slang lint of every shipped build, Verible format and lint"
@@ -115,19 +138,26 @@ help:
 # The parts of make ci run side by side through .ci/steps.py, each as a
 # ci-step-NAME target with CI_STEP_JOBS jobs of its own. A step is written
 # as NAME:SHARE, its job count being SHARE eighths of the cores, and the
-# longest steps are listed first. Every step runs, any failed step fails
-# ci, and the test total is printed last.
+# longest steps are listed first. CI_AFTER_NAME names the steps that NAME
+# waits for. Every step runs, any failed step fails ci, and the test total
+# is printed last.
 CI_CORES     ?= $(shell nproc 2>/dev/null || echo 2)
 CI_LOAD      ?= 1.5
 CI_DIR       := $(BUILD_DIR)/ci
 CI_STEP_JOBS ?= 1
 
-# Steps that hold one long run come first, then the mutants, which take the
-# most time in all. A test suite missing here gets a share of 2.
-CI_SHARES := test-dv_perf:2 test-dv_model:1 mutants:4 test-dv:3 test-dv_system:2 coverage:3 formal:2 \
-             lint:2 test-dv_seq:1 test-dv_seq_model:1
+# The mutants take their baseline from the logs and builds of the decoder's
+# and the sequencer's testbenches, and coverage merges the data of the
+# coverage builds' runs, so both wait for those suites. A test suite missing
+# here gets a share of 2.
+CI_SHARES := test-dv:3 test-dv_seq:2 test-dv_system:2 test-dv_perf:2 mutants:4 coverage:1 formal:2 \
+             lint:2 test-dv_model:1 test-dv_seq_model:1
+CI_AFTER_mutants  := test-dv test-dv_seq
+CI_AFTER_coverage := test-dv test-dv_seq test-dv_system
 CI_LISTED  = $(foreach step,$(CI_SHARES),$(word 1,$(subst :, ,$(step))))
-CI_STEPS   = $(CI_SHARES) $(addsuffix :2,$(filter-out $(CI_LISTED),$(TEST_NAMES:%=test-%)))
+ci_after   = $(if $(CI_AFTER_$(1)),:$(subst $(eval) ,+,$(strip $(CI_AFTER_$(1)))))
+CI_STEPS   = $(foreach step,$(CI_SHARES),$(step)$(call ci_after,$(word 1,$(subst :, ,$(step))))) \
+             $(addsuffix :2,$(filter-out $(CI_LISTED),$(TEST_NAMES:%=test-%)))
 
 # Compiler cache
 # The mutant builds compile the same testbench and Verilator runtime again
@@ -152,7 +182,8 @@ ci-step-formal:
 	$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_STEP_JOBS)
 
 ci-step-coverage:
-	$(MAKE) --no-print-directory coverage COVERAGE_JOBS=$(CI_STEP_JOBS) COVERAGE_BUILDS=$(CI_STEP_JOBS) COVERAGE_BUILD_JOBS=2
+	$(call require_files,dv/coverage/Makefile)
+	$(MAKE) --no-print-directory -C dv/coverage coverage-reuse
 
 ci-step-mutants:
 	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_STEP_JOBS)
@@ -168,112 +199,65 @@ tools-check:
 # ============================================================================
 # Lint
 # ============================================================================
-lint: lint-verilator lint-slang lint-format lint-verible lint-v2005 $(SEQ_BUILDS:%=lint-v2005-%)
+lint: lint-verilator lint-slang lint-format lint-verible lint-v2005
+lint-verilator: $(LINT_BUILDS:%=lint-verilator-%)
+lint-slang: $(LINT_BUILDS:%=lint-slang-%)
 
 # The RTL is Verilog-2005. Icarus in that mode refuses SystemVerilog while
-# it parses, so the small D = 3 build serves for all of them, because the
-# distance-17 geometry takes minutes to elaborate there.
-lint-v2005:
-	$(call require_tools,$(IVERILOG))
-	$(call require_files,$(RTL_LIST))
-	@mkdir -p $(LINT_DIR)
-	@echo "verilog-2005 elaboration d3 ($(PARAMS_d3))"
-	@$(IVERILOG) -g2005 -o /dev/null -s $(TOP) -I rtl $(addprefix -P$(TOP).,$(PARAMS_d3)) \
-	  $$(grep '^rtl/.*\.v$$' $(RTL_LIST)) > $(LINT_DIR)/v2005_d3.log 2>&1 \
-	  || { cat $(LINT_DIR)/v2005_d3.log; exit 1; }
+# it parses. The decoder's small D = 3 build serves for all of its builds,
+# because the distance-17 geometry takes minutes to elaborate there.
+lint-v2005: $(V2005_BUILDS:%=lint-v2005-%)
 
-lint-verilator: $(BUILDS:%=lint-verilator-%) lint-verilator-asap7 \
-                $(SEQ_BUILDS:%=lint-verilator-%) lint-verilator-seq_asap7
-lint-slang: $(BUILDS:%=lint-slang-%) lint-slang-asap7 \
-            $(SEQ_BUILDS:%=lint-slang-%) lint-slang-seq_asap7
+# Lint of one build: $(1) block, $(2) build, $(3) file list, $(4) further
+# files. The asap7 view reads the port-only macro modules.
+define lint_rules
+lint-verilator-$(2): $(4)
+	$$(call require_tools,$$(VERILATOR))
+	$$(call require_files,$(3) $$(VERILATOR_WAIVERS))
+	$(if $(4),$$(call require_macros))
+	@mkdir -p $$(LINT_DIR)
+	@echo "verilator lint $(2) ($$(PARAMS_$(2)))"
+	@$$(VERILATOR) --lint-only -Wall --top-module $$($(1)_TOP) $$(VERILATOR_WAIVERS) \
+	  $$(addprefix -G,$$(PARAMS_$(2))) -f $(3) $(4) > $$(LINT_DIR)/verilator_$(2).log 2>&1 \
+	  || { cat $$(LINT_DIR)/verilator_$(2).log; exit 1; }
 
-lint-v2005-seq: $(SEQ_BUILDS:%=lint-v2005-%)
+lint-slang-$(2): $(4)
+	$$(call require_tools,$$(SLANG))
+	$$(call require_files,$(3) $$(SLANG_WAIVERS))
+	$(if $(4),$$(call require_macros))
+	@mkdir -p $$(LINT_DIR)
+	@echo "slang $(2) ($$(PARAMS_$(2)))"
+	@$$(SLANG) --quiet -Werror --top $$($(1)_TOP) -f $$(SLANG_WAIVERS) $$(addprefix -G ,$$(PARAMS_$(2))) \
+	  -f $(3) $(4) > $$(LINT_DIR)/slang_$(2).log 2>&1 \
+	  || { cat $$(LINT_DIR)/slang_$(2).log; exit 1; }
 
-$(SEQ_BUILDS:%=lint-v2005-%): lint-v2005-%:
-	$(call require_tools,$(IVERILOG))
-	$(call require_files,$(SEQ_LIST))
-	@mkdir -p $(LINT_DIR)
-	@echo "verilog-2005 elaboration $* ($(PARAMS_$*))"
-	@$(IVERILOG) -g2005 -o /dev/null -s $(SEQ_TOP) -I rtl $(addprefix -P$(SEQ_TOP).,$(PARAMS_$*)) \
-	  $$(grep '^rtl/.*\.v$$' $(SEQ_LIST)) > $(LINT_DIR)/v2005_$*.log 2>&1 \
-	  || { cat $(LINT_DIR)/v2005_$*.log; exit 1; }
+elab-$(2): $(4)
+	$$(call require_tools,$$(SYNTH))
+	$$(call require_files,$(3))
+	$(if $(4),$$(call require_macros))
+	@mkdir -p $$(ELAB_DIR)
+	@echo "synthesis lint $(2) ($$(PARAMS_$(2)))"
+	@$$(SYNTH_LINT) --top $$($(1)_TOP) $$(addprefix -G ,$$(PARAMS_$(2))) -f $(3) \
+	  $(if $(4),$$(SYNTH_LINT_MODEL) $(4) $$(addprefix $$(SYNTH_LINT_BLACKBOX) ,$$(ASAP7_MACROS))) \
+	  > $$(ELAB_DIR)/$(2).log 2>&1 \
+	  || { cat $$(ELAB_DIR)/$(2).log; exit 1; }
+endef
 
-$(SEQ_BUILDS:%=lint-verilator-%): lint-verilator-%:
-	$(call require_tools,$(VERILATOR))
-	$(call require_files,$(SEQ_LIST) $(VERILATOR_WAIVERS))
-	@mkdir -p $(LINT_DIR)
-	@echo "verilator lint $* ($(PARAMS_$*))"
-	@$(VERILATOR) --lint-only -Wall --top-module $(SEQ_TOP) $(VERILATOR_WAIVERS) \
-	  $(addprefix -G,$(PARAMS_$*)) -f $(SEQ_LIST) > $(LINT_DIR)/verilator_$*.log 2>&1 \
-	  || { cat $(LINT_DIR)/verilator_$*.log; exit 1; }
+define v2005_rule
+lint-v2005-$(2):
+	$$(call require_tools,$$(IVERILOG))
+	$$(call require_files,$(3))
+	@mkdir -p $$(LINT_DIR)
+	@echo "verilog-2005 elaboration $(2) ($$(PARAMS_$(2)))"
+	@$$(IVERILOG) -g2005 -o /dev/null -s $$($(1)_TOP) -I rtl $$(addprefix -P$$($(1)_TOP).,$$(PARAMS_$(2))) \
+	  $$$$(grep '^rtl/.*\.v$$$$' $(3)) > $$(LINT_DIR)/v2005_$(2).log 2>&1 \
+	  || { cat $$(LINT_DIR)/v2005_$(2).log; exit 1; }
+endef
 
-$(SEQ_BUILDS:%=lint-slang-%): lint-slang-%:
-	$(call require_tools,$(SLANG))
-	$(call require_files,$(SEQ_LIST) $(SLANG_WAIVERS))
-	@mkdir -p $(LINT_DIR)
-	@echo "slang $* ($(PARAMS_$*))"
-	@$(SLANG) --quiet -Werror --top $(SEQ_TOP) -f $(SLANG_WAIVERS) $(addprefix -G ,$(PARAMS_$*)) \
-	  -f $(SEQ_LIST) > $(LINT_DIR)/slang_$*.log 2>&1 \
-	  || { cat $(LINT_DIR)/slang_$*.log; exit 1; }
-
-lint-verilator-seq_asap7: $(MACRO_STUBS)
-	$(call require_tools,$(VERILATOR))
-	$(call require_files,$(SEQ_ASAP7_LIST) $(VERILATOR_WAIVERS))
-	$(call require_macros)
-	@mkdir -p $(LINT_DIR)
-	@echo "verilator lint sequencer asap7 view ($(PARAMS_seq_d17))"
-	@$(VERILATOR) --lint-only -Wall --top-module $(SEQ_TOP) $(VERILATOR_WAIVERS) \
-	  $(addprefix -G,$(PARAMS_seq_d17)) -f $(SEQ_ASAP7_LIST) $(MACRO_STUBS) \
-	  > $(LINT_DIR)/verilator_seq_asap7.log 2>&1 \
-	  || { cat $(LINT_DIR)/verilator_seq_asap7.log; exit 1; }
-
-lint-slang-seq_asap7: $(MACRO_STUBS)
-	$(call require_tools,$(SLANG))
-	$(call require_files,$(SEQ_ASAP7_LIST) $(SLANG_WAIVERS))
-	$(call require_macros)
-	@mkdir -p $(LINT_DIR)
-	@echo "slang sequencer asap7 view ($(PARAMS_seq_d17))"
-	@$(SLANG) --quiet -Werror --top $(SEQ_TOP) -f $(SLANG_WAIVERS) $(addprefix -G ,$(PARAMS_seq_d17)) \
-	  -f $(SEQ_ASAP7_LIST) $(MACRO_STUBS) > $(LINT_DIR)/slang_seq_asap7.log 2>&1 \
-	  || { cat $(LINT_DIR)/slang_seq_asap7.log; exit 1; }
-
-$(BUILDS:%=lint-verilator-%): lint-verilator-%:
-	$(call require_tools,$(VERILATOR))
-	$(call require_files,$(RTL_LIST) $(VERILATOR_WAIVERS))
-	@mkdir -p $(LINT_DIR)
-	@echo "verilator lint $* ($(PARAMS_$*))"
-	@$(VERILATOR_LINT) $(addprefix -G,$(PARAMS_$*)) -f $(RTL_LIST) \
-	  > $(LINT_DIR)/verilator_$*.log 2>&1 \
-	  || { cat $(LINT_DIR)/verilator_$*.log; exit 1; }
-
-lint-verilator-asap7: $(MACRO_STUBS)
-	$(call require_tools,$(VERILATOR))
-	$(call require_files,$(VERILATOR_WAIVERS))
-	$(call require_macros)
-	@mkdir -p $(LINT_DIR)
-	@echo "verilator lint asap7 view ($(PARAMS_d17))"
-	@$(VERILATOR_LINT) $(addprefix -G,$(PARAMS_d17)) -f $(ASAP7_LIST) $(MACRO_STUBS) \
-	  > $(LINT_DIR)/verilator_asap7.log 2>&1 \
-	  || { cat $(LINT_DIR)/verilator_asap7.log; exit 1; }
-
-$(BUILDS:%=lint-slang-%): lint-slang-%:
-	$(call require_tools,$(SLANG))
-	$(call require_files,$(RTL_LIST) $(SLANG_WAIVERS))
-	@mkdir -p $(LINT_DIR)
-	@echo "slang $* ($(PARAMS_$*))"
-	@$(SLANG_LINT) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_LIST) \
-	  > $(LINT_DIR)/slang_$*.log 2>&1 \
-	  || { cat $(LINT_DIR)/slang_$*.log; exit 1; }
-
-lint-slang-asap7: $(MACRO_STUBS)
-	$(call require_tools,$(SLANG))
-	$(call require_files,$(SLANG_WAIVERS))
-	$(call require_macros)
-	@mkdir -p $(LINT_DIR)
-	@echo "slang asap7 view ($(PARAMS_d17))"
-	@$(SLANG_LINT) $(addprefix -G ,$(PARAMS_d17)) -f $(ASAP7_LIST) $(MACRO_STUBS) \
-	  > $(LINT_DIR)/slang_asap7.log 2>&1 \
-	  || { cat $(LINT_DIR)/slang_asap7.log; exit 1; }
+$(foreach block,$(LINT_BLOCKS), \
+  $(foreach build,$($(block)_BUILDS),$(eval $(call lint_rules,$(block),$(build),$($(block)_LIST)))) \
+  $(foreach build,$($(block)_ASAP7),$(eval $(call lint_rules,$(block),$(build),$($(block)_ASAP7_LIST),$(MACRO_STUBS)))) \
+  $(foreach build,$($(block)_V2005),$(eval $(call v2005_rule,$(block),$(build),$($(block)_LIST)))))
 
 # Verible prints nothing for a file that passes. A file it cannot parse
 # still exits 0 from the format check, so any output counts as a failure.
@@ -410,48 +394,7 @@ perf-%:
 # ============================================================================
 ELAB_DIR := $(BUILD_DIR)/elab
 
-elab: $(BUILDS:%=elab-%) elab-asap7 $(SEQ_BUILDS:%=elab-%) elab-seq_asap7
-
-$(SEQ_BUILDS:%=elab-%): elab-%:
-	$(call require_tools,$(SYNTH))
-	$(call require_files,$(SEQ_LIST))
-	@mkdir -p $(ELAB_DIR)
-	@echo "synthesis lint $* ($(PARAMS_$*))"
-	@$(SYNTH_LINT) --top $(SEQ_TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(SEQ_LIST) \
-	  > $(ELAB_DIR)/$*.log 2>&1 \
-	  || { cat $(ELAB_DIR)/$*.log; exit 1; }
-
-elab-seq_asap7: $(MACRO_STUBS)
-	$(call require_tools,$(SYNTH))
-	$(call require_macros)
-	$(call require_files,$(SEQ_ASAP7_LIST))
-	@mkdir -p $(ELAB_DIR)
-	@echo "synthesis lint sequencer asap7 view ($(PARAMS_seq_d17)), macros as black boxes"
-	@$(SYNTH_LINT) --top $(SEQ_TOP) $(addprefix -G ,$(PARAMS_seq_d17)) -f $(SEQ_ASAP7_LIST) \
-	  $(SYNTH_LINT_MODEL) $(MACRO_STUBS) \
-	  $(addprefix $(SYNTH_LINT_BLACKBOX) ,$(ASAP7_MACROS)) \
-	  > $(ELAB_DIR)/seq_asap7.log 2>&1 \
-	  || { cat $(ELAB_DIR)/seq_asap7.log; exit 1; }
-
-$(BUILDS:%=elab-%): elab-%:
-	$(call require_tools,$(SYNTH))
-	$(call require_files,$(RTL_LIST))
-	@mkdir -p $(ELAB_DIR)
-	@echo "synthesis lint $* ($(PARAMS_$*))"
-	@$(SYNTH_LINT) --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_LIST) \
-	  > $(ELAB_DIR)/$*.log 2>&1 \
-	  || { cat $(ELAB_DIR)/$*.log; exit 1; }
-
-elab-asap7: $(MACRO_STUBS)
-	$(call require_tools,$(SYNTH))
-	$(call require_macros)
-	@mkdir -p $(ELAB_DIR)
-	@echo "synthesis lint asap7 view ($(PARAMS_d17)), macros as black boxes"
-	@$(SYNTH_LINT) --top $(TOP) $(addprefix -G ,$(PARAMS_d17)) -f $(ASAP7_LIST) \
-	  $(SYNTH_LINT_MODEL) $(MACRO_STUBS) \
-	  $(addprefix $(SYNTH_LINT_BLACKBOX) ,$(ASAP7_MACROS)) \
-	  > $(ELAB_DIR)/asap7.log 2>&1 \
-	  || { cat $(ELAB_DIR)/asap7.log; exit 1; }
+elab: $(LINT_BUILDS:%=elab-%)
 
 # ============================================================================
 # Synthesis

@@ -3,10 +3,11 @@
 # steps.py : runs the CI steps side by side on a core budget
 # ============================================================================
 """Each step is a make target of the top Makefile, ci-step-NAME, called with
-CI_STEP_JOBS set to the step's own job count. A step starts once its jobs fit
-in the budget, in the order given, and every step runs whatever the others
-give. A step's output is kept in LOG_DIR/NAME.log and shown whole when it
-ends."""
+CI_STEP_JOBS set to the step's own job count. A step is written
+NAME:SHARE[:AFTER+AFTER], and starts once the steps it comes after have
+ended and its jobs fit in the budget, in the order given. Every step runs
+whatever the others give. A step's output is kept in LOG_DIR/NAME.log and
+shown whole when it ends."""
 
 import argparse
 import os
@@ -30,13 +31,14 @@ def step_environment():
 
 
 def parse_step(text, cores, scale):
-    name, _, share = text.partition(":")
+    name, _, rest = text.partition(":")
+    share, _, after = rest.partition(":")
     try:
         share = float(share) if share else 1.0
     except ValueError:
         raise SystemExit("error: step %s: share %r is not a number" % (name, share))
     jobs = max(1, min(cores, int(round(share * cores / scale))))
-    return {"name": name, "jobs": jobs}
+    return {"name": name, "jobs": jobs, "after": [word for word in after.split("+") if word]}
 
 
 def minutes(seconds):
@@ -57,6 +59,11 @@ def main():
     cores = max(1, args.cores)
     budget = max(1, int(cores * args.load))
     pending = [parse_step(text, cores, args.scale) for text in args.steps]
+    names = {step["name"] for step in pending}
+    for step in pending:
+        unknown = [name for name in step["after"] if name not in names]
+        if unknown:
+            raise SystemExit("error: step %s comes after %s, which is not a step" % (step["name"], " ".join(unknown)))
     os.makedirs(args.log_dir, exist_ok=True)
     environment = step_environment()
     begin = time.time()
@@ -67,7 +74,10 @@ def main():
     # Schedule
     while pending or running:
         used = sum(step["jobs"] for step in running)
+        ended = {step["name"] for step in finished}
         for step in list(pending):
+            if any(name not in ended for name in step["after"]):
+                continue
             if used + step["jobs"] > budget and running:
                 continue
             log_path = os.path.join(args.log_dir, step["name"] + ".log")
