@@ -98,9 +98,13 @@ def main():
 
         time.sleep(2)
         for step in list(running):
-            code = step["process"].poll()
-            if code is None:
+            # wait4 gives the step's own CPU time, with every process below it
+            pid, status, usage = os.wait4(step["process"].pid, os.WNOHANG)
+            if pid == 0:
                 continue
+            code = os.waitstatus_to_exitcode(status)
+            step["process"].returncode = code
+            step["cpu"] = usage.ru_utime + usage.ru_stime
             step["log"].close()
             step["code"] = code
             step["seconds"] = time.time() - step["start"]
@@ -120,11 +124,13 @@ def main():
     finished.sort(key=lambda step: order[step["name"]])
     width = max(len(step["name"]) for step in finished)
     print("")
-    print("ci: steps in %s on %d cores" % (minutes(time.time() - begin), cores))
+    print("ci: steps in %s on %d cores, %s of CPU time" % (minutes(time.time() - begin), cores,
+                                                            minutes(sum(step["cpu"] for step in finished))))
     for step in finished:
         status = "pass" if step["code"] == 0 else "FAIL"
-        print("ci step %-*s %s %7s  start %7s  jobs %d" % (width, step["name"], status, minutes(step["seconds"]),
-                                                          minutes(step["start"] - begin), step["jobs"]))
+        print("ci step %-*s %s %7s  start %7s  jobs %d  cpu %7s" % (width, step["name"], status, minutes(step["seconds"]),
+                                                                    minutes(step["start"] - begin), step["jobs"],
+                                                                    minutes(step["cpu"])))
     sys.stdout.flush()
     failed = [step["name"] for step in finished if step["code"] != 0]
 
