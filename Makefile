@@ -148,10 +148,11 @@ CI_STEP_JOBS ?= 1
 
 # The mutants take their baseline from the logs and builds of the decoder's
 # and the sequencer's testbenches, and coverage merges the data of the
-# coverage builds' runs, so both wait for those suites. A test suite missing
-# here gets a share of 2.
-CI_SHARES := test-dv:3 test-dv_seq:2 test-dv_system:2 test-dv_perf:2 mutants:4 coverage:1 formal:2 \
-             lint:2 test-dv_model:1 test-dv_seq_model:1
+# coverage builds' runs, so both wait for those suites. The decoder's suite
+# and the mutants then hold the longest chain, so each takes every core of a
+# small machine. A test suite missing here gets a share of 2.
+CI_SHARES := test-dv:8 test-dv_seq:2 test-dv_system:2 mutants:8 formal:2 lint:2 test-dv_perf:2 coverage:1 \
+             test-dv_model:1 test-dv_seq_model:1
 CI_AFTER_mutants  := test-dv test-dv_seq
 CI_AFTER_coverage := test-dv test-dv_seq test-dv_system
 CI_LISTED  = $(foreach step,$(CI_SHARES),$(word 1,$(subst :, ,$(step))))

@@ -45,8 +45,7 @@ KINDS = {
 # dv/seq/Makefile builds the sequencer at its shipped size only.
 SEQ_CONFIGS = {"d17"}
 
-# Compiler optimization of the copies' builds. Their compile costs more than
-# their few test runs, and -O1 compiles in about two thirds of the time of -O2.
+# Compiler optimization of the copies' builds, which run few tests each
 COPY_OPT = "-O1"
 
 # Logs of make test that serve as the baseline of a run, under build/
@@ -621,7 +620,7 @@ def main():
         run_flags[kind] = make_variable("RUN_FLAGS", makefile)
         full_vflags[kind] = make_variable("VFLAGS", makefile)
         vflags[kind] = re.sub(r"--build-jobs\s+\d+", "--build-jobs 1", full_vflags[kind])
-        vflags[kind] = re.sub(r"\bOPT_(FAST|SLOW|GLOBAL)=\S+", lambda m: "OPT_%s=%s" % (m.group(1), COPY_OPT), vflags[kind])
+        vflags[kind] = re.sub(r"\bOPT_(FAST|SLOW|GLOBAL)=[^\s\"']+", lambda m: "OPT_%s=%s" % (m.group(1), COPY_OPT), vflags[kind])
     os.makedirs(WORK, exist_ok=True)
 
     # The baseline builds beside the first mutants and is waited for before judging
