@@ -45,8 +45,13 @@ KINDS = {
 # dv/seq/Makefile builds the sequencer at its shipped size only.
 SEQ_CONFIGS = {"d17"}
 
-# Compiler optimization of the copies' builds, which run few tests each
+# Options of the copies' builds, which run few tests each. Modules are kept
+# apart and their files are not grouped, so a one-line fault changes only its
+# own module's files and the compiler cache serves the rest. The precompiled
+# header is left out because it is rebuilt in every copy and would defeat the
+# cache.
 COPY_OPT = "-O1"
+COPY_VFLAGS = ' -fno-inline --output-groups 0 -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="'
 
 # Logs of make test that serve as the baseline of a run, under build/
 SHARED_LOGS = {"seq_d17_all": "seq/logs/run_d17.log"}
@@ -621,6 +626,7 @@ def main():
         full_vflags[kind] = make_variable("VFLAGS", makefile)
         vflags[kind] = re.sub(r"--build-jobs\s+\d+", "--build-jobs 1", full_vflags[kind])
         vflags[kind] = re.sub(r"\bOPT_(FAST|SLOW|GLOBAL)=[^\s\"']+", lambda m: "OPT_%s=%s" % (m.group(1), COPY_OPT), vflags[kind])
+        vflags[kind] += COPY_VFLAGS
     os.makedirs(WORK, exist_ok=True)
 
     # The baseline builds beside the first mutants and is waited for before judging
