@@ -28,11 +28,13 @@ TEST_PLAN = os.path.join(ROOT, "doc", "test_plan.rst")
 COVER_REASONS = os.path.join(COVERAGE_DIR, "cover_reasons.tsv")
 TARGET = 90.0
 BRANCH_KINDS = {"if", "else", "elsif", "case"}
-BLOCKS = ("decoder", "sequencer")
+# Each block's RTL, as a file list or as file patterns, and the prefix of its
+# cover points; the decoder's points are those of no other block
+BLOCK_RTL = {"decoder": "rtl/cq_decoder.f", "sequencer": ["rtl/cq_seq_*.v", "rtl/cq_sequencer.v"]}
+POINT_PREFIXES = {"sequencer": "c_seq_"}
+BLOCKS = tuple(BLOCK_RTL)
 # Testbenches whose coverage runs feed each block
 SUITES = "decoder:dv,sequencer:dv/seq,sequencer:dv/system"
-# Cover points of the sequencer carry this prefix, the decoder's do not
-SEQ_PREFIX = "c_seq_"
 
 
 def fail(message):
@@ -194,7 +196,7 @@ def plan_points(path):
 
 
 def block_of_point(name):
-    return "sequencer" if name.startswith(SEQ_PREFIX) else "decoder"
+    return next((block for block, prefix in POINT_PREFIXES.items() if name.startswith(prefix)), "decoder")
 
 
 def read_cover_reasons(path):
@@ -254,11 +256,14 @@ def plan_report(block, covers):
 
 
 def shipped_files(block):
-    if block == "decoder":
-        with open(os.path.join(ROOT, "rtl", "cq_decoder.f")) as handle:
+    source = BLOCK_RTL[block]
+    if isinstance(source, str):
+        with open(os.path.join(ROOT, source)) as handle:
             return [line.strip() for line in handle if line.strip().startswith("rtl/") and line.strip().endswith(".v")]
-    files = sorted(os.path.relpath(path, ROOT) for path in glob.glob(os.path.join(ROOT, "rtl", "cq_seq_*.v")))
-    return files + ["rtl/cq_sequencer.v"]
+    files = []
+    for pattern in source:
+        files += sorted(os.path.relpath(path, ROOT) for path in glob.glob(os.path.join(ROOT, pattern)))
+    return files
 
 
 def summarise(block, points, exclusions):
