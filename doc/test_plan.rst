@@ -17,10 +17,12 @@ unit, and they run in every build.
 
 Cover points are cover properties in the bound checkers
 ``dv/checkers/cq_cover_*.sv``. They observe only the top-level ports and the
-unit ports of the Decoder Specification, section 7. ``make coverage`` runs
-the top-level tests of the ``d5z``, ``d5x`` and ``d17z`` builds and the test
-``seam_overflow`` of the ``d5z-m32`` build with Verilator's user coverage,
-counts the hits of each point by name from the
+unit ports of the Decoder Specification, section 7. The ``d5z``, ``d5x``,
+``d17z`` and ``d5z-m32`` builds of ``make test`` carry Verilator's line and
+user coverage. ``make coverage`` merges the data of their runs of the
+top-level tests of the default and smoke groups in ``d5z``, ``d5x`` and
+``d17z`` and of the test ``seam_overflow`` in ``d5z-m32`` (``COVERAGE_RUNS``
+of ``dv/Makefile``), counts the hits of each point by name from the
 merged coverage data, and fails if a point named in this plan is missing
 from the data, or is not hit and has no reason in
 ``dv/coverage/cover_reasons.tsv``. The same run measures the sequencer
@@ -293,7 +295,7 @@ held the value for six cycles, because the block may show an event up to six
 cycles after it. The closing reads of every test, taken with the block idle,
 compare every register, counter, ERRORS bit and snapshot word exactly.
 
-The testbench and the model are built for three configurations, given in
+The testbench and the model are built for four configurations, given in
 the following table. The tests are written for any distance, so every build
 runs the same list, except ``time_wrap``, which needs a time that starts
 near the wrap, and ``small_fields``, which needs index and QID bits that
@@ -304,14 +306,15 @@ Build        Parameters                            Tests
 ============ ===================================== ==============================
 ``d17``      ``D = 17``                            every test but ``time_wrap``
                                                    and ``small_fields``
-``d3``       ``D = 3`` (``SMALL_D``)               every test but ``time_wrap``
+``d3``       ``D = 3`` (``SMALL_DS``)              every test but ``time_wrap``
+``d5``       ``D = 5`` (``SMALL_DS``)              every test but ``time_wrap``
 ``wrap``     ``D = 17``, ``TIME_RESET`` 6,000      every test but
              cycles before 2^48                    ``small_fields``
 ============ ===================================== ==============================
 
 In the wrap build the time wraps 6,000 cycles after every reset, so every
 test program crosses the wrap. The ``RTL_BUILDS`` variable of the makefile
-names the builds that run on the RTL (all three by default), and the
+names the builds that run on the RTL (all four by default), and the
 others run against the model alone.
 
 The agents are a readout fabric, two decoder stand-ins, an APB master and a
@@ -639,15 +642,13 @@ readout's last beat.
 
 ``make coverage`` measures line and branch coverage of every
 ``rtl/cq_seq_*.v`` file and of ``rtl/cq_sequencer.v``, and the hits of the
-cover points below, from two builds with Verilator's line and user coverage:
-this testbench at ``D = 17``, which runs each of its tests in a process of
-its own, and the system testbench (``dv/system``), which runs the cases of
-its ``test`` target. The stream and burst runs are left out, because they
-reached no line, branch or cover point beyond these and take the longest.
-The ``d3`` and ``wrap`` builds of this testbench are not measured. The two
-builds and the decoder's coverage builds are made at the same time
-(``COVERAGE_BUILDS`` limits how many, ``COVERAGE_BUILD_JOBS`` their compile
-jobs), and their runs share ``COVERAGE_JOBS`` parallel jobs. The sequencer's data is
+cover points below, from the runs of two builds of ``make test`` that carry
+Verilator's line and user coverage: this testbench at ``D = 17``, which
+runs all of its tests in one process, and the system testbench
+(``dv/system``), which runs the cases of its ``test`` target. The stream and
+burst runs are left out, because they reached no line, branch or cover
+point beyond these and take the longest. The ``d3``, ``d5`` and ``wrap``
+builds of this testbench are not measured. The sequencer's data is
 merged apart from the decoder's, and the report gives each block's figures
 in sections of their own. The target is 90% of lines and 90% of branches
 (arms of an if, else or case). A line that no test can reach is listed in
@@ -812,16 +813,10 @@ The measured figures are given in the following table.
    * - Runs
      - 65 tests of this testbench and 17 system cases, every one passed
      - ``make coverage``
-   * - Wall time
-     - 1,660 s (builds 1,537 s, runs 121 s), one build at a time with
-       three compile jobs and three runs at once, on a machine shared
-       with other work
-     - ``make coverage COVERAGE_BLOCKS=sequencer COVERAGE_BUILDS=1
-       COVERAGE_BUILD_JOBS=3 COVERAGE_JOBS=3``
 
-The system testbench's build of two decoders at ``D = 17`` took 1,240 s of
-those builds and the sequencer testbench's 296 s. Their runs reach every
-line and branch that is not excluded. The stream and burst runs, measured
+The coverage builds are the test builds of ``make test``, so the report
+adds no build or run of its own (the README gives the time of each CI
+step). The runs reach every line and branch that is not excluded. The stream and burst runs, measured
 apart on the build before the last RTL change, added no line, branch or
 cover point.
 
@@ -834,7 +829,4 @@ The following are not covered by this testbench:
   section 10, which are not measured here;
 - ``NUM_FEEDLINES`` other than 80, and a program that runs past address
   1,023;
-- counter wrap at 32 bits;
-- ``D = 5``, which runs only by hand
-  (``make -C dv/seq test SMALL_D=5 RTL_BUILDS=d5 MODEL_BUILDS=``, 62
-  passed on the RTL).
+- counter wrap at 32 bits.

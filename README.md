@@ -130,16 +130,16 @@ no data corruption or hang.
 ## Building and testing
 
 The test command is `make ci`, which `.ci/run` calls after installing what
-it needs. It runs the first six targets of the following table side by side
-on a budget of jobs per core (`.ci/steps.py`), prints one line with the
-time and status of each step, and ends with the tests' total line.
+it needs. It runs the steps of section CI steps side by side, prints one
+line with the time, CPU time and status of each step, and ends with the
+tests' total line. The make targets are given in the following table.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks, Verible format and lint of every RTL file, and a Verilog-2005 parse (waivers in `lint/`) |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the decoder and of four sequencer units at `D = 3` through both Yosys front ends (`formal/`) |
-| `make coverage` | line and branch coverage of the decoder's and the sequencer's RTL and the cover points of the test plan, one report section per block (`dv/coverage`) |
+| `make coverage` | the coverage runs of the testbenches, then line and branch coverage of the decoder's and the sequencer's RTL and the cover points of the test plan, one report section per block (`dv/coverage`) |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` of both blocks (deliberate test bugs on copies), the rows of one block with `MUTANT_BLOCK=decoder` or `MUTANT_BLOCK=sequencer` |
 | `make test` | the decoder's top-level and engine-slice testbenches, the RAM-view test (`dv/Makefile`), its model tests (`dv/model`) and measured targets (`dv/perf`), the sequencer's model test and testbench (`dv/seq`), and the short cases of the system testbench (`dv/system`), ending with one total line |
 | `make synth` | full-size synthesis of the decoder for ASAP7 at the slow corner, with the macro limits per unit |
@@ -148,6 +148,66 @@ time and status of each step, and ends with the tests' total line.
 | `make pnr` | layout of each decoder unit at full size, with the report check and equivalence of the routed netlist (`UNIT=NAME` for one unit), and with `BLOCK=sequencer` layout of the whole sequencer |
 | `make gate` | the synthesized decoder and sequencer: one top-level test of each bit-exact, and reset from unknown state |
 | `make equiv` | equivalence of the synthesized reorder buffer and edge support with their RTL |
+
+### CI steps
+
+Each step of `make ci` is a target `ci-step-NAME` of the top Makefile,
+listed in `CI_SHARES` with its share of the cores in eighths (at least one
+job), and `CI_AFTER_NAME` names the steps that it waits for. A step starts
+when those have ended and its jobs fit in a budget of 1.5 jobs per core
+(`.ci/steps.py`). Every step runs whatever the others give, and a step
+that fails or cannot run fails `make ci`. The steps are given in the
+following table.
+
+| Step | Share | Waits for | What it runs |
+|---|---|---|---|
+| `test-dv` | 8 | | `make -C dv test`: seven top-level builds, four of them with line coverage and the cover points (`COVERAGE_CONFIGS`), three engine-slice builds, two builds by the simulator, the RAM-view test, and every run of the table `RUNS` |
+| `test-dv_seq` | 2 | | `make -C dv/seq test`: the sequencer's testbench at `D = 17` with coverage, at `D = 3` and 5, and across the time wrap |
+| `test-dv_system` | 2 | | `make -C dv/system test`: one build of the system with coverage, which runs the 17 cases |
+| `mutants` | 8 | `test-dv`, `test-dv_seq` | `make mutants`: every row of the mutant table |
+| `formal` | 2 | | `make formal`: every proof and cover of `formal/Makefile` |
+| `lint` | 2 | | `make lint elab` |
+| `test-dv_perf` | 2 | | `make -C dv/perf perf`: the decoder's measured targets on their own build |
+| `coverage` | 1 | `test-dv`, `test-dv_seq`, `test-dv_system` | `make -C dv/coverage coverage-reuse`: the report and its thresholds from the data of the coverage runs of `make test` |
+| `test-dv_model`, `test-dv_seq_model` | 1 | | the model tests of `dv/model` and `dv/seq/model` |
+
+The testbenches are built once and shared. The coverage builds are the
+test builds, so coverage adds no build and no run of its own. Each
+testbench makefile names the runs whose data the report merges
+(`COVERAGE_RUNS`), checks their logs (`coverage-check`), and writes each
+run's data under `build/*/coverage/RUN`. The report fails on a run that
+did not pass, on a run without data, and on data older than the RTL. The
+decoder's merged runs are every test of the default and smoke groups in
+the builds `d5z`, `d5x` and `d17z`, and the seam overflow case in
+`d5z-m32`. The runs of the limits group at `D = 17` and the further seeds
+write data that is not merged.
+
+A mutant row builds its copy of the RTL once, at `-O1`, with modules not
+inlined, files not grouped and no precompiled header, so the compiler
+cache (`build/ccache`) serves every file but those of the changed module. The
+table's kill column names the test that killed the row on its last
+recorded run (`RUN:TEST`). That test runs first and alone, and only when
+it does not kill does the row's whole run follow, which stops at its
+first failing test. `make -C dv/mutants mutants-record` copies the kills
+of the last run (`build/mutants/kills.tsv`) into the column. The baseline,
+the tests that pass on the unchanged RTL, is read from the logs of
+`make test` when they are newer than their binaries, and made by the
+testbench makefiles otherwise.
+
+A third block joins through lists, with no new rules:
+
+- `LINT_BLOCKS` and the block's `_TOP`, `_LIST`, `_ASAP7_LIST`, `_BUILDS`,
+  `_ASAP7` and `_V2005` variables in the top Makefile, and `PARAMS_` of
+  each build;
+- `TEST_SUITES` for its test folders, each ending in one
+  "N passed, N failed" line, and `CI_SHARES` for a share other than 2;
+- `TASKS` in `formal/Makefile`;
+- rows of the mutant table, with the block's unit prefix in `BLOCK_UNITS`
+  and its kind of run in `KINDS` of `dv/mutants/run.py`;
+- `COVERAGE_SUITES` in `dv/coverage/Makefile`, with `COVERAGE_RUNS`,
+  `coverage-runs` and `coverage-check` in its testbench makefile, and its
+  RTL and cover-point prefix in `BLOCK_RTL` and `POINT_PREFIXES` of
+  `dv/coverage/coverage.py`.
 
 Tests use fixed seeds. The decoder's top-level harness checks every
 segment's frame words bit-exact against the reference model, checks zero
@@ -160,7 +220,7 @@ built on the decoder's model, and the checkers of `dv/seq/checkers/`. The
 system testbench connects the sequencer to two decoders at `D = 17`
 (Z and X checks) and checks every command cycle, every round into each
 decoder, every frame and every result against the models. The sequencer's
-testbench runs three builds in `make test`: `D = 17`, `D = 3`, and
+testbench runs four builds in `make test`: `D = 17`, `D = 3`, `D = 5`, and
 `D = 17` with the time count starting 6,000 cycles before its wrap.
 
 The decoder is past 40,000 cells, so `make pnr` lays it out unit by unit at
@@ -366,10 +426,8 @@ or a step not yet built.
 - A program time left behind `now` for more than 2^47 cycles by an idle
   core is handled by a flag that is covered by reasoning only, because no
   simulation runs that long.
-- The sequencer's `D = 5` build passes its testbench when run by hand
-  (`make -C dv/seq test SMALL_D=5 RTL_BUILDS=d5 MODEL_BUILDS=`), but is
-  not part of `make test`. The simulator's own build of the sequencer's
-  testbench runs at `D = 17` only.
+- The simulator's own build of the sequencer's testbench runs at `D = 17`
+  only.
 - Active reset by CPLAY on the previous round's result works only with
   rounds longer than the spread of the readout latency. The latest-result
   table keeps one result per qubit, so a condition on a round is known only
