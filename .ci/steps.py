@@ -3,10 +3,11 @@
 # steps.py : runs the CI steps side by side on a core budget
 # ============================================================================
 """Each step is a make target of the top Makefile, ci-step-NAME, called with
-CI_STEP_JOBS set to the step's own job count. A step starts once its jobs fit
-in the budget, in the order given, and every step runs whatever the others
-give. A step's output is kept in LOG_DIR/NAME.log and shown whole when it
-ends."""
+CI_STEP_JOBS set to the step's own job count. A step is written
+NAME:SHARE[:AFTER+AFTER], and starts once the steps it comes after have
+ended and its jobs fit in the budget, in the order given. Every step runs
+whatever the others give. A step's output is kept in LOG_DIR/NAME.log and
+shown whole when it ends."""
 
 import argparse
 import os
@@ -30,13 +31,14 @@ def step_environment():
 
 
 def parse_step(text, cores, scale):
-    name, _, share = text.partition(":")
+    name, _, rest = text.partition(":")
+    share, _, after = rest.partition(":")
     try:
         share = float(share) if share else 1.0
     except ValueError:
         raise SystemExit("error: step %s: share %r is not a number" % (name, share))
     jobs = max(1, min(cores, int(round(share * cores / scale))))
-    return {"name": name, "jobs": jobs}
+    return {"name": name, "jobs": jobs, "after": [word for word in after.split("+") if word]}
 
 
 def minutes(seconds):
@@ -57,6 +59,11 @@ def main():
     cores = max(1, args.cores)
     budget = max(1, int(cores * args.load))
     pending = [parse_step(text, cores, args.scale) for text in args.steps]
+    names = {step["name"] for step in pending}
+    for step in pending:
+        unknown = [name for name in step["after"] if name not in names]
+        if unknown:
+            raise SystemExit("error: step %s comes after %s, which is not a step" % (step["name"], " ".join(unknown)))
     os.makedirs(args.log_dir, exist_ok=True)
     environment = step_environment()
     begin = time.time()
@@ -67,7 +74,10 @@ def main():
     # Schedule
     while pending or running:
         used = sum(step["jobs"] for step in running)
+        ended = {step["name"] for step in finished}
         for step in list(pending):
+            if any(name not in ended for name in step["after"]):
+                continue
             if used + step["jobs"] > budget and running:
                 continue
             log_path = os.path.join(args.log_dir, step["name"] + ".log")
@@ -88,9 +98,13 @@ def main():
 
         time.sleep(2)
         for step in list(running):
-            code = step["process"].poll()
-            if code is None:
+            # wait4 gives the step's own CPU time, with every process below it
+            pid, status, usage = os.wait4(step["process"].pid, os.WNOHANG)
+            if pid == 0:
                 continue
+            code = os.waitstatus_to_exitcode(status)
+            step["process"].returncode = code
+            step["cpu"] = usage.ru_utime + usage.ru_stime
             step["log"].close()
             step["code"] = code
             step["seconds"] = time.time() - step["start"]
@@ -110,11 +124,13 @@ def main():
     finished.sort(key=lambda step: order[step["name"]])
     width = max(len(step["name"]) for step in finished)
     print("")
-    print("ci: steps in %s on %d cores" % (minutes(time.time() - begin), cores))
+    print("ci: steps in %s on %d cores, %s of CPU time" % (minutes(time.time() - begin), cores,
+                                                            minutes(sum(step["cpu"] for step in finished))))
     for step in finished:
         status = "pass" if step["code"] == 0 else "FAIL"
-        print("ci step %-*s %s %7s  start %7s  jobs %d" % (width, step["name"], status, minutes(step["seconds"]),
-                                                          minutes(step["start"] - begin), step["jobs"]))
+        print("ci step %-*s %s %7s  start %7s  jobs %d  cpu %7s" % (width, step["name"], status, minutes(step["seconds"]),
+                                                                    minutes(step["start"] - begin), step["jobs"],
+                                                                    minutes(step["cpu"])))
     sys.stdout.flush()
     failed = [step["name"] for step in finished if step["code"] != 0]
 
