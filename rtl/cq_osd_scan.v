@@ -47,14 +47,14 @@ module cq_osd_scan #(
 
   // Bin of a posterior, one-hot
   function [BINS-1:0] bin_of;
-    input [7:0] post;
-    reg [8:0] offset;
+    input [4:0] post_eighths;
+    reg [5:0] coarse;
     begin
-      offset = {post[7], post} + 9'd64;
+      coarse = {post_eighths[4], post_eighths} + 6'd8;
       bin_of = {BINS{1'b0}};
-      if (offset[8]) bin_of[0] = 1'b1;
-      else if (offset[7]) bin_of[15] = 1'b1;
-      else bin_of[offset[6:3]] = 1'b1;
+      if (coarse[5]) bin_of[0] = 1'b1;
+      else if (coarse[4]) bin_of[15] = 1'b1;
+      else bin_of[coarse[3:0]] = 1'b1;
     end
   endfunction
 
@@ -149,7 +149,7 @@ module cq_osd_scan #(
     present = {BINS{1'b0}};
     match   = {V{1'b0}};
     for (j = 0; j < V; j = j + 1) begin
-      hot      = bin_of(post_rd_data[8*j+:8]) & {BINS{j < N ? data_window : data_meas_window}};
+      hot      = bin_of(post_rd_data[8*j+3+:5]) & {BINS{j < N ? data_window : data_meas_window}};
       present  = present | hot;
       match[j] = |(hot & data_bin_reg);
     end
