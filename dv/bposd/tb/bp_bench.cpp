@@ -805,6 +805,7 @@ void Bench::check_experiment(int e, bool partial) {
   if (!all_valid) return;
   std::vector<uint8_t> residual = experiment.data_error;
   for (int q = 0; q < N(); ++q) residual[q] ^= total[q];
+  ++experiments_residual_;
   std::vector<uint8_t> syndrome = model_.syndrome(residual);
   if (count_ones(syndrome) != 0) {
     fail("experiment " + std::to_string(e) + " of " + std::to_string(experiment.rounds.size()) +

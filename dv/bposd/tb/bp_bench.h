@@ -161,6 +161,7 @@ class Bench {
   void summary(const std::string& name) const;
   int windows_checked() const { return windows_checked_; }
   int experiments_checked() const { return experiments_checked_; }
+  int experiments_residual() const { return experiments_residual_; }  // valid ones, residual syndrome checked
   int logical_flips() const { return logical_flips_; }
 
   // Outcome tally of the checked windows
@@ -271,6 +272,7 @@ class Bench {
   // Scoreboard
   std::vector<cqbp::WindowResult> expected_;  // per global segment, filled as experiments are checked
   int windows_checked_ = 0, experiments_checked_ = 0, logical_flips_ = 0, carries_nonzero_ = 0;
+  int experiments_residual_ = 0;
   Tally tally_;
   Latency latency_;
   bool enforce_latency_ = false;

@@ -361,6 +361,9 @@ bool test_lengths(const Options& options) {
     bench.add_experiment(cqbp::make_experiment(bench.build(), rounds, 0.01, 0.01, seed * 100 + rounds), 0);
   }
   bench.run(2000000);
+  stimulus(bench, bench.experiments_residual() == 3 * bench.W(),
+           std::to_string(bench.experiments_residual()) + " of " + std::to_string(3 * bench.W()) +
+               " experiments valid with their residual syndrome checked");
   return finish(bench, "lengths");
 }
 
