@@ -67,7 +67,7 @@ bool search(const Bench& bench, int rounds, double p, double q, const cqbp::Sett
 }
 
 // Rates tried in turn by the searches for dense windows
-const std::vector<double> kDense = {0.02, 0.03, 0.045, 0.06, 0.08};
+const std::vector<double> kDense = {0.01, 0.02, 0.03, 0.045, 0.06, 0.08};
 
 bool search_dense(const Bench& bench, int rounds, const cqbp::Settings& settings, uint64_t seed, int tries,
                   const std::function<bool(const cqbp::WindowResult&)>& wanted, Found& found, double* rate) {
@@ -880,18 +880,35 @@ bool test_perf_latency(const Options& options) {
   }
   stimulus(bench, dense.size() == 4, "windows stopping at E_MAX");
 
-  // Paced noise at the maximum limit, then the dense experiments at limit 1,
+  // Windows running every BP iteration and then OSD with elimination, the
+  // longest path of the cycle budget
+  std::vector<Found> heavy;
+  auto eliminated = [](const cqbp::WindowResult& r) { return r.osd_ran && !r.converged && !r.uncovered; };
+  for (int f = 0; f < 4; ++f) {
+    Found found;
+    double rate = 0;
+    if (search_dense(bench, 2 * W, defaults(bench), seed * 3000 + f * 89, 20, eliminated, found, &rate)) {
+      heavy.push_back(found);
+      describe("full BP and OSD window", found, rate);
+    }
+  }
+  stimulus(bench, heavy.size() == 4, "windows running every iteration and OSD elimination");
+
+  // Paced noise and the heavy windows at the maximum limit, then the dense
+  // experiments at limit 1,
   // then noise again, every experiment's settings written before its first round
   int e = 0;
   for (int n = 0; n < 5; ++n) {
     bench.add_experiment(cqbp::make_experiment(bench.build(), W + 3 * n + 1, 0.01, 0.01, seed * 100 + e++), kPaced);
   }
+  for (const Found& found : heavy) bench.add_experiment(found.experiment, kPaced);
   for (const Found& found : dense) bench.add_experiment(found.experiment, kPaced);
   for (int n = 0; n < 5; ++n) {
     bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W - n, 0.01, 0.01, seed * 100 + e++), kPaced);
   }
   int dense_first = 0;
   for (int n = 0; n < 5; ++n) dense_first += W + 3 * n + 1;
+  for (const Found& found : heavy) dense_first += static_cast<int>(found.experiment.rounds.size());
   int noise_again = dense_first;
   for (const Found& found : dense) noise_again += static_cast<int>(found.experiment.rounds.size());
   ApbOp limit_one;
