@@ -64,7 +64,7 @@ module cq_bp_engine #(
   // ==========================================================================
   // Each iteration issues rounds 0 .. W-1 and one flush round W, which
   // completes the measurement variables of round W-1. The next iteration,
-  // or done, follows the convergence result of round W-1.
+  // or done, follows the registered convergence result of round W-1.
 
   reg               busy_reg;
   reg               issue_reg;
@@ -76,12 +76,16 @@ module cq_bp_engine #(
   reg               converged_reg;
   reg  [ITER_W-1:0] iterations_reg;
 
+  reg               check_valid_reg;
+  reg               check_last_reg;
+  reg               check_miss_reg;
+
   wire              word_valid;
   wire [   RNW-1:0] word_round;
-  wire              round_mismatch;
+  wire              round_miss;
 
-  wire              iter_end = word_valid && word_round == LAST_ROUND;
-  wire              mismatch_all = mismatch_reg | round_mismatch;
+  wire              iter_end = check_last_reg;
+  wire              mismatch_all = mismatch_reg | check_miss_reg;
   wire              bp_end = !mismatch_all || iter_reg >= limit;
 
   always @(posedge clk) begin
@@ -95,15 +99,21 @@ module cq_bp_engine #(
       done_reg        <= 1'b0;
       converged_reg   <= 1'b0;
       iterations_reg  <= {ITER_W{1'b0}};
+      check_valid_reg <= 1'b0;
+      check_last_reg  <= 1'b0;
+      check_miss_reg  <= 1'b0;
     end else begin
-      done_reg <= 1'b0;
+      done_reg        <= 1'b0;
+      check_valid_reg <= word_valid;
+      check_last_reg  <= word_valid && word_round == LAST_ROUND;
+      check_miss_reg  <= round_miss;
 
       if (issue_reg) begin
         if (issue_round_reg == FLUSH_ROUND) issue_reg <= 1'b0;
         issue_round_reg <= issue_round_reg + 1'b1;
       end
 
-      if (word_valid) mismatch_reg <= mismatch_all;
+      if (check_valid_reg) mismatch_reg <= mismatch_all;
 
       if (start && !busy_reg) begin
         busy_reg        <= 1'b1;
@@ -177,7 +187,6 @@ module cq_bp_engine #(
   wire [       RW-1:0] post_raddr = busy_reg ? issue_round_reg[RW-1:0] : post_rd_round;
   wire [   WORD_W-1:0] post_rdata;
   wire [   WORD_W-1:0] word_post;
-  wire [   WORD_W-1:0] word_sum;
 
   wire [M*STATE_W-1:0] state_rdata;
   wire [M*STATE_W-1:0] state_new;
@@ -303,7 +312,10 @@ module cq_bp_engine #(
   // Posteriors
   // ==========================================================================
 
+  // The word leaving at stage 4 is the one of round round4 - 1.
   wire edge6_present = round4 != {RNW{1'b0}} && round4 < rounds;
+  wire keep_data = {1'b0, round4} <= {1'b0, rounds};
+  wire keep_meas = {1'b0, round4} + final_window <= {1'b0, rounds};
 
   cq_bp_posterior #(
       .CODE      (CODE),
@@ -315,12 +327,14 @@ module cq_bp_engine #(
       .in_valid (valid4),
       .in_round (round4),
       .in_edge6 (edge6_present),
+      .keep_data(keep_data),
+      .keep_meas(keep_meas),
       .msg      (msg),
       .llr_data (llr_data),
       .llr_meas (llr_meas),
       .out_valid(word_valid),
       .out_round(word_round),
-      .out_post (word_sum)
+      .out_post (word_post)
   );
 
   // ==========================================================================
@@ -330,14 +344,9 @@ module cq_bp_engine #(
   // measurement decisions of the word before stand for position 6.
 
   wire           word_in_window = word_round < rounds;
-  wire           word_meas_in_window = word_round + final_window < rounds;
   wire [  V-1:0] word_decision;
   reg  [  M-1:0] prev_meas_decision_reg;
   reg  [W*V-1:0] decision_reg;
-
-  assign word_post = word_sum & {
-    {(M * POST_W) {word_meas_in_window}}, {(N * POST_W) {word_in_window}}
-  };
 
   genvar var_index;
   generate
@@ -375,16 +384,16 @@ module cq_bp_engine #(
     end
   endgenerate
 
-  assign round_mismatch = word_valid && word_in_window && (|syndrome_miss);
+  assign round_miss = word_valid && word_in_window && (|syndrome_miss);
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
 
-  assign busy           = busy_reg;
-  assign done           = done_reg;
-  assign converged      = converged_reg;
-  assign iterations     = iterations_reg;
-  assign decisions      = decision_reg;
+  assign busy       = busy_reg;
+  assign done       = done_reg;
+  assign converged  = converged_reg;
+  assign iterations = iterations_reg;
+  assign decisions  = decision_reg;
 
 endmodule

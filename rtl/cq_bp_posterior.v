@@ -16,6 +16,8 @@ module cq_bp_posterior #(
     input  wire                                                         in_valid,
     input  wire [                                    `CQ_BP_RNW(W)-1:0] in_round,
     input  wire                                                         in_edge6,
+    input  wire                                                         keep_data,
+    input  wire                                                         keep_meas,
     input  wire [`CQ_BP_CHECKS(CODE)*`CQ_BP_POSITIONS*`CQ_BP_MSG_W-1:0] msg,
     input  wire [                                     `CQ_BP_LLR_W-1:0] llr_data,
     input  wire [                                     `CQ_BP_LLR_W-1:0] llr_meas,
@@ -130,6 +132,7 @@ module cq_bp_posterior #(
   // ==========================================================================
   // Registers
   // ==========================================================================
+  // Variables outside the window leave with a zero posterior.
 
   reg  [     RNW-1:0] out_round_reg;
   reg                 out_valid_reg;
@@ -143,7 +146,9 @@ module cq_bp_posterior #(
       meas_partial_reg <= meas_partial;
     end
     if (word_done) begin
-      out_post_reg  <= {meas_post, data_post_reg};
+      out_post_reg <= {
+        meas_post & {(M * POST_W) {keep_meas}}, data_post_reg & {(N * POST_W) {keep_data}}
+      };
       out_round_reg <= in_round - 1'b1;
     end
   end
