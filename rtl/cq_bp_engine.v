@@ -79,6 +79,7 @@ module cq_bp_engine #(
   reg               check_valid_reg;
   reg               check_last_reg;
   reg               check_miss_reg;
+  reg               word_last_reg;
 
   wire              word_valid;
   wire [   RNW-1:0] word_round;
@@ -105,7 +106,7 @@ module cq_bp_engine #(
     end else begin
       done_reg        <= 1'b0;
       check_valid_reg <= word_valid;
-      check_last_reg  <= word_valid && word_round == LAST_ROUND;
+      check_last_reg  <= word_valid && word_last_reg;
       check_miss_reg  <= round_miss;
 
       if (issue_reg) begin
@@ -146,7 +147,7 @@ module cq_bp_engine #(
 
   reg [STAGES-1:0] pipe_valid_reg;
   reg [STAGES*RNW-1:0] pipe_round_reg;
-  reg pipe_first_reg;
+  reg [M-1:0] pipe_first_reg;
   reg [2:0] pipe_present_reg;
 
   wire [RNW-1:0] round1 = pipe_round_reg[0+:RNW];
@@ -172,7 +173,7 @@ module cq_bp_engine #(
 
   always @(posedge clk) begin
     pipe_round_reg   <= {pipe_round_reg[(STAGES-1)*RNW-1:0], issue_round_reg};
-    pipe_first_reg   <= first_reg;
+    pipe_first_reg   <= {M{first_reg}};
     pipe_present_reg <= issue_present;
   end
 
@@ -256,19 +257,14 @@ module cq_bp_engine #(
   // ==========================================================================
   // Position 6 of round u is m(u-1, c), which came with the word of the
   // round before, so the measurement part of each word is kept a cycle.
+  // Each lane has its own copy of the iteration 1 flag, because a single
+  // flag would drive every RAM output bit through one buffer tree.
 
   wire [POST_W-1:0] llr_data_post = {{(POST_W - LLR_W) {1'b0}}, llr_data};
   wire [POST_W-1:0] llr_meas_post = {{(POST_W - LLR_W) {1'b0}}, llr_meas};
-  wire [  WORD_W-1:0] post_old = pipe_first_reg ? {{M{llr_meas_post}}, {N{llr_data_post}}} :
-      post_rdata;
-  wire [M*STATE_W-1:0] state_old = pipe_first_reg ? {(M * STATE_W) {1'b0}} : state_rdata;
   wire [M-1:0] delta1 = delta_row(delta_reg, round1);
 
   reg [M*POST_W-1:0] prev_meas_reg;
-
-  always @(posedge clk) begin
-    if (valid1) prev_meas_reg <= post_old[N*POST_W+:M*POST_W];
-  end
 
   reg [3:0] scale_k_reg;
 
@@ -287,18 +283,27 @@ module cq_bp_engine #(
   generate
     for (check = 0; check < M; check = check + 1) begin : g_lane
       wire [POSITIONS*POST_W-1:0] lane_post;
+      wire [          POST_W-1:0] meas_old = pipe_first_reg[check] ? llr_meas_post :
+          post_rdata[(N+check)*POST_W+:POST_W];
+      wire [         STATE_W-1:0] state_old = pipe_first_reg[check] ? {STATE_W{1'b0}} :
+          state_rdata[check*STATE_W+:STATE_W];
 
       for (position = 0; position < 6; position = position + 1) begin : g_data
         localparam integer QUBIT = bp_edge_qubit(check, position);
-        assign lane_post[position*POST_W+:POST_W] = post_old[QUBIT*POST_W+:POST_W];
+        assign lane_post[position*POST_W+:POST_W] = pipe_first_reg[check] ? llr_data_post :
+            post_rdata[QUBIT*POST_W+:POST_W];
       end
       assign lane_post[6*POST_W+:POST_W] = prev_meas_reg[check*POST_W+:POST_W];
-      assign lane_post[7*POST_W+:POST_W] = post_old[(N+check)*POST_W+:POST_W];
+      assign lane_post[7*POST_W+:POST_W] = meas_old;
+
+      always @(posedge clk) begin
+        if (valid1) prev_meas_reg[check*POST_W+:POST_W] <= meas_old;
+      end
 
       cq_bp_check_lane u_lane (
           .clk      (clk),
           .post_old (lane_post),
-          .state_old(state_old[check*STATE_W+:STATE_W]),
+          .state_old(state_old),
           .delta    (delta1[check]),
           .present  ({pipe_present_reg[2:1], {6{pipe_present_reg[0]}}}),
           .scale_k  (scale_k_reg),
@@ -316,6 +321,8 @@ module cq_bp_engine #(
   wire edge6_present = round4 != {RNW{1'b0}} && round4 < rounds;
   wire keep_data = {1'b0, round4} <= {1'b0, rounds};
   wire keep_meas = {1'b0, round4} + final_window <= {1'b0, rounds};
+  wire word_load = valid4 && round4 != {RNW{1'b0}};
+  wire [RNW-1:0] load_round = round4 - 1'b1;
 
   cq_bp_posterior #(
       .CODE      (CODE),
@@ -343,10 +350,25 @@ module cq_bp_engine #(
   // Variables outside the window keep a zero posterior and decide 0. The
   // measurement decisions of the word before stand for position 6.
 
-  wire           word_in_window = word_round < rounds;
   wire [  V-1:0] word_decision;
   reg  [  M-1:0] prev_meas_decision_reg;
   reg  [W*V-1:0] decision_reg;
+
+  // The round of a word is decoded as it is formed, so the word's fanout
+  // starts from flops.
+  reg  [  W-1:0] word_select_reg;
+  reg  [  M-1:0] word_delta_reg;
+  reg            word_in_window_reg;
+  reg            word_first_reg;
+
+  always @(posedge clk) begin
+    if (word_load) begin
+      word_delta_reg     <= delta_row(delta_reg, load_round);
+      word_in_window_reg <= keep_data;
+      word_first_reg     <= load_round == {RNW{1'b0}};
+      word_last_reg      <= load_round == LAST_ROUND;
+    end
+  end
 
   genvar var_index;
   generate
@@ -356,7 +378,8 @@ module cq_bp_engine #(
 
     for (round = 0; round < W; round = round + 1) begin : g_decision_round
       always @(posedge clk) begin
-        if (word_valid && word_round == round) decision_reg[round*V+:V] <= word_decision;
+        if (word_load) word_select_reg[round] <= load_round == round;
+        if (word_valid && word_select_reg[round]) decision_reg[round*V+:V] <= word_decision;
       end
     end
   endgenerate
@@ -365,9 +388,7 @@ module cq_bp_engine #(
     if (word_valid) prev_meas_decision_reg <= word_decision[N+:M];
   end
 
-  wire [M-1:0] word_delta = delta_row(delta_reg, word_round);
-  wire [M-1:0] prev_meas_decision = (word_round != {RNW{1'b0}}) ? prev_meas_decision_reg :
-      {M{1'b0}};
+  wire [M-1:0] prev_meas_decision = word_first_reg ? {M{1'b0}} : prev_meas_decision_reg;
   wire [M-1:0] syndrome_miss;
 
   generate
@@ -379,12 +400,12 @@ module cq_bp_engine #(
         assign data_decision[position] = word_decision[QUBIT];
       end
 
-      assign syndrome_miss[check] = word_delta[check] ^ (^data_decision) ^
+      assign syndrome_miss[check] = word_delta_reg[check] ^ (^data_decision) ^
           prev_meas_decision[check] ^ word_decision[N+check];
     end
   endgenerate
 
-  assign round_miss = word_valid && word_in_window && (|syndrome_miss);
+  assign round_miss = word_valid && word_in_window_reg && (|syndrome_miss);
 
   // ==========================================================================
   // Outputs
