@@ -12,6 +12,8 @@ module cq_bp_check_lane (
     input  wire [                `CQ_BP_STATE_W-1:0] state_old,
     input  wire                                      delta,
     input  wire [              `CQ_BP_POSITIONS-1:0] present,
+    input  wire                                      first,
+    input  wire [ `CQ_BP_POSITIONS*`CQ_BP_MAG_W-1:0] first_mag,
     input  wire [                               3:0] scale_k,
     // stage 4: new state and new messages
     output wire [                `CQ_BP_STATE_W-1:0] state_new,
@@ -55,6 +57,10 @@ module cq_bp_check_lane (
   // ==========================================================================
   // Stage 1: variable messages
   // ==========================================================================
+  // Iteration 1 has positive channel LLRs and zero messages, so its
+  // variable messages are the LLRs capped at 31. They are chosen after the
+  // sums, which keeps the iteration flag off the RAM data path and the
+  // unwritten RAM words out of the result.
 
   wire                       parity_old = delta ^ (^state_old[ST_SIGN+:POSITIONS]);
   wire [      POSITIONS-1:0] var_sign;
@@ -78,9 +84,9 @@ module cq_bp_check_lane (
       wire saturate = |diff_abs[SUM_W-1:MAG_W];
 
       // absent positions enter as +31
-      assign var_sign[position] = present[position] & diff[SUM_W-1];
-      assign var_mag[position*MAG_W+:MAG_W] =
-          (!present[position] || saturate) ? MAG_MAX : diff_abs[MAG_W-1:0];
+      assign var_sign[position] = !first && present[position] && diff[SUM_W-1];
+      assign var_mag[position*MAG_W+:MAG_W] = !present[position] ? MAG_MAX :
+          first ? first_mag[position*MAG_W+:MAG_W] : saturate ? MAG_MAX : diff_abs[MAG_W-1:0];
     end
   endgenerate
 

@@ -51,6 +51,7 @@ module cq_bp_engine #(
   localparam integer POST_W    = `CQ_BP_POST_W;
   localparam integer LLR_W     = `CQ_BP_LLR_W;
   localparam integer MSG_W     = `CQ_BP_MSG_W;
+  localparam integer MAG_W     = `CQ_BP_MAG_W;
   localparam integer POSITIONS = `CQ_BP_POSITIONS;
   localparam integer STATE_W   = `CQ_BP_STATE_W;
   localparam integer WORD_W    = V * POST_W;
@@ -147,7 +148,7 @@ module cq_bp_engine #(
 
   reg [STAGES-1:0] pipe_valid_reg;
   reg [STAGES*RNW-1:0] pipe_round_reg;
-  reg [M-1:0] pipe_first_reg;
+  reg pipe_first_reg;
   reg [2:0] pipe_present_reg;
 
   wire [RNW-1:0] round1 = pipe_round_reg[0+:RNW];
@@ -173,7 +174,7 @@ module cq_bp_engine #(
 
   always @(posedge clk) begin
     pipe_round_reg   <= {pipe_round_reg[(STAGES-1)*RNW-1:0], issue_round_reg};
-    pipe_first_reg   <= {M{first_reg}};
+    pipe_first_reg   <= first_reg;
     pipe_present_reg <= issue_present;
   end
 
@@ -257,14 +258,22 @@ module cq_bp_engine #(
   // ==========================================================================
   // Position 6 of round u is m(u-1, c), which came with the word of the
   // round before, so the measurement part of each word is kept a cycle.
-  // Each lane has its own copy of the iteration 1 flag, because a single
-  // flag would drive every RAM output bit through one buffer tree.
 
-  wire [POST_W-1:0] llr_data_post = {{(POST_W - LLR_W) {1'b0}}, llr_data};
-  wire [POST_W-1:0] llr_meas_post = {{(POST_W - LLR_W) {1'b0}}, llr_meas};
   wire [M-1:0] delta1 = delta_row(delta_reg, round1);
 
   reg [M*POST_W-1:0] prev_meas_reg;
+  reg [MAG_W-1:0] first_mag_data_reg;
+  reg [MAG_W-1:0] first_mag_meas_reg;
+
+  always @(posedge clk) begin
+    if (valid1) prev_meas_reg <= post_rdata[N*POST_W+:M*POST_W];
+  end
+
+  // iteration 1 magnitudes, the LLRs capped at 31
+  always @(posedge clk) begin
+    first_mag_data_reg <= |llr_data[LLR_W-1:MAG_W] ? {MAG_W{1'b1}} : llr_data[MAG_W-1:0];
+    first_mag_meas_reg <= |llr_meas[LLR_W-1:MAG_W] ? {MAG_W{1'b1}} : llr_meas[MAG_W-1:0];
+  end
 
   reg [3:0] scale_k_reg;
 
@@ -283,29 +292,22 @@ module cq_bp_engine #(
   generate
     for (check = 0; check < M; check = check + 1) begin : g_lane
       wire [POSITIONS*POST_W-1:0] lane_post;
-      wire [          POST_W-1:0] meas_old = pipe_first_reg[check] ? llr_meas_post :
-          post_rdata[(N+check)*POST_W+:POST_W];
-      wire [         STATE_W-1:0] state_old = pipe_first_reg[check] ? {STATE_W{1'b0}} :
-          state_rdata[check*STATE_W+:STATE_W];
 
       for (position = 0; position < 6; position = position + 1) begin : g_data
         localparam integer QUBIT = bp_edge_qubit(check, position);
-        assign lane_post[position*POST_W+:POST_W] = pipe_first_reg[check] ? llr_data_post :
-            post_rdata[QUBIT*POST_W+:POST_W];
+        assign lane_post[position*POST_W+:POST_W] = post_rdata[QUBIT*POST_W+:POST_W];
       end
       assign lane_post[6*POST_W+:POST_W] = prev_meas_reg[check*POST_W+:POST_W];
-      assign lane_post[7*POST_W+:POST_W] = meas_old;
-
-      always @(posedge clk) begin
-        if (valid1) prev_meas_reg[check*POST_W+:POST_W] <= meas_old;
-      end
+      assign lane_post[7*POST_W+:POST_W] = post_rdata[(N+check)*POST_W+:POST_W];
 
       cq_bp_check_lane u_lane (
           .clk      (clk),
           .post_old (lane_post),
-          .state_old(state_old),
+          .state_old(state_rdata[check*STATE_W+:STATE_W]),
           .delta    (delta1[check]),
           .present  ({pipe_present_reg[2:1], {6{pipe_present_reg[0]}}}),
+          .first    (pipe_first_reg),
+          .first_mag({{2{first_mag_meas_reg}}, {6{first_mag_data_reg}}}),
           .scale_k  (scale_k_reg),
           .state_new(state_new[check*STATE_W+:STATE_W]),
           .msg_new  (msg[check*POSITIONS*MSG_W+:POSITIONS*MSG_W])

@@ -9,6 +9,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <utility>
 #include <type_traits>
 #include <vector>
 
@@ -294,9 +295,11 @@ int main(int argc, char** argv) {
   Bench bench(build, context.get());
   std::mt19937_64 rng(0x5eed0000u + seed);
 
+  // Iteration period from the outside: the start-to-done time of an
+  // n-iteration run less that of a one-iteration run, over n - 1.
   int passed = 0, failed = 0, converged = 0;
-  int worst_cycles = 0, worst_limit = 0;
-  double worst_period = 0.0;
+  int worst_cycles = 0, one_cycles = 0;
+  std::vector<std::pair<int, int>> runs;  // iterations, cycles
   for (int index = 0; index < cases; ++index) {
     const Window window = make_window(build, bench.model(), rng, index);
     int cycles = 0;
@@ -305,18 +308,21 @@ int main(int argc, char** argv) {
     const cqbp::BpResult expect =
         bench.model().run_bp(window.delta, window.rounds, window.final, window.settings);
     converged += expect.converged;
-    worst_period = std::max(worst_period, double(cycles - 1) / expect.iterations);
-    if (window.settings.limit == build.I_MAX() && !expect.converged && cycles > worst_cycles) {
-      worst_cycles = cycles;
-      worst_limit = window.settings.limit;
-    }
+    runs.emplace_back(expect.iterations, cycles);
+    if (expect.iterations == 1) one_cycles = std::max(one_cycles, cycles);
+    if (expect.iterations == build.I_MAX()) worst_cycles = std::max(worst_cycles, cycles);
   }
+  int worst_period = 0;
+  for (const auto& [iterations, cycles] : runs)
+    if (iterations > 1 && one_cycles > 0)
+      worst_period = std::max(worst_period, (cycles - one_cycles + iterations - 2) / (iterations - 1));
 
   std::printf("code %d check type %d seed %d: %d windows, %d converged in the model\n", CQ_CODE,
               CQ_CHECK_TYPE, seed, cases, converged);
-  std::printf("cycles start to done at limit %d unconverged: %d (bound %d), mean iteration period %.1f "
-              "(bound %d)\n",
-              worst_limit, worst_cycles, worst_limit * (build.W + 8), worst_period, build.W + 8);
+  std::printf("cycles start to done: one iteration %d, %d iterations %d (bound %d); "
+              "worst iteration period %d (bound %d)\n",
+              one_cycles, build.I_MAX(), worst_cycles, build.I_MAX() * (build.W + 8), worst_period,
+              build.W + 8);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
