@@ -51,6 +51,7 @@ module cq_bp_engine #(
   localparam integer POST_W    = `CQ_BP_POST_W;
   localparam integer LLR_W     = `CQ_BP_LLR_W;
   localparam integer MSG_W     = `CQ_BP_MSG_W;
+  localparam integer MAG_W     = `CQ_BP_MAG_W;
   localparam integer POSITIONS = `CQ_BP_POSITIONS;
   localparam integer STATE_W   = `CQ_BP_STATE_W;
   localparam integer WORD_W    = V * POST_W;
@@ -64,7 +65,7 @@ module cq_bp_engine #(
   // ==========================================================================
   // Each iteration issues rounds 0 .. W-1 and one flush round W, which
   // completes the measurement variables of round W-1. The next iteration,
-  // or done, follows the convergence result of round W-1.
+  // or done, follows the registered convergence result of round W-1.
 
   reg               busy_reg;
   reg               issue_reg;
@@ -76,12 +77,17 @@ module cq_bp_engine #(
   reg               converged_reg;
   reg  [ITER_W-1:0] iterations_reg;
 
+  reg               check_valid_reg;
+  reg               check_last_reg;
+  reg               check_miss_reg;
+  reg               word_last_reg;
+
   wire              word_valid;
   wire [   RNW-1:0] word_round;
-  wire              round_mismatch;
+  wire              round_miss;
 
-  wire              iter_end = word_valid && word_round == LAST_ROUND;
-  wire              mismatch_all = mismatch_reg | round_mismatch;
+  wire              iter_end = check_last_reg;
+  wire              mismatch_all = mismatch_reg | check_miss_reg;
   wire              bp_end = !mismatch_all || iter_reg >= limit;
 
   always @(posedge clk) begin
@@ -95,15 +101,21 @@ module cq_bp_engine #(
       done_reg        <= 1'b0;
       converged_reg   <= 1'b0;
       iterations_reg  <= {ITER_W{1'b0}};
+      check_valid_reg <= 1'b0;
+      check_last_reg  <= 1'b0;
+      check_miss_reg  <= 1'b0;
     end else begin
-      done_reg <= 1'b0;
+      done_reg        <= 1'b0;
+      check_valid_reg <= word_valid;
+      check_last_reg  <= word_valid && word_last_reg;
+      check_miss_reg  <= round_miss;
 
       if (issue_reg) begin
         if (issue_round_reg == FLUSH_ROUND) issue_reg <= 1'b0;
         issue_round_reg <= issue_round_reg + 1'b1;
       end
 
-      if (word_valid) mismatch_reg <= mismatch_all;
+      if (check_valid_reg) mismatch_reg <= mismatch_all;
 
       if (start && !busy_reg) begin
         busy_reg        <= 1'b1;
@@ -177,7 +189,6 @@ module cq_bp_engine #(
   wire [       RW-1:0] post_raddr = busy_reg ? issue_round_reg[RW-1:0] : post_rd_round;
   wire [   WORD_W-1:0] post_rdata;
   wire [   WORD_W-1:0] word_post;
-  wire [   WORD_W-1:0] word_sum;
 
   wire [M*STATE_W-1:0] state_rdata;
   wire [M*STATE_W-1:0] state_new;
@@ -248,17 +259,20 @@ module cq_bp_engine #(
   // Position 6 of round u is m(u-1, c), which came with the word of the
   // round before, so the measurement part of each word is kept a cycle.
 
-  wire [POST_W-1:0] llr_data_post = {{(POST_W - LLR_W) {1'b0}}, llr_data};
-  wire [POST_W-1:0] llr_meas_post = {{(POST_W - LLR_W) {1'b0}}, llr_meas};
-  wire [  WORD_W-1:0] post_old = pipe_first_reg ? {{M{llr_meas_post}}, {N{llr_data_post}}} :
-      post_rdata;
-  wire [M*STATE_W-1:0] state_old = pipe_first_reg ? {(M * STATE_W) {1'b0}} : state_rdata;
   wire [M-1:0] delta1 = delta_row(delta_reg, round1);
 
   reg [M*POST_W-1:0] prev_meas_reg;
+  reg [MAG_W-1:0] first_mag_data_reg;
+  reg [MAG_W-1:0] first_mag_meas_reg;
 
   always @(posedge clk) begin
-    if (valid1) prev_meas_reg <= post_old[N*POST_W+:M*POST_W];
+    if (valid1) prev_meas_reg <= post_rdata[N*POST_W+:M*POST_W];
+  end
+
+  // iteration 1 magnitudes, the LLRs capped at 31
+  always @(posedge clk) begin
+    first_mag_data_reg <= |llr_data[LLR_W-1:MAG_W] ? {MAG_W{1'b1}} : llr_data[MAG_W-1:0];
+    first_mag_meas_reg <= |llr_meas[LLR_W-1:MAG_W] ? {MAG_W{1'b1}} : llr_meas[MAG_W-1:0];
   end
 
   reg [3:0] scale_k_reg;
@@ -281,17 +295,19 @@ module cq_bp_engine #(
 
       for (position = 0; position < 6; position = position + 1) begin : g_data
         localparam integer QUBIT = bp_edge_qubit(check, position);
-        assign lane_post[position*POST_W+:POST_W] = post_old[QUBIT*POST_W+:POST_W];
+        assign lane_post[position*POST_W+:POST_W] = post_rdata[QUBIT*POST_W+:POST_W];
       end
       assign lane_post[6*POST_W+:POST_W] = prev_meas_reg[check*POST_W+:POST_W];
-      assign lane_post[7*POST_W+:POST_W] = post_old[(N+check)*POST_W+:POST_W];
+      assign lane_post[7*POST_W+:POST_W] = post_rdata[(N+check)*POST_W+:POST_W];
 
       cq_bp_check_lane u_lane (
           .clk      (clk),
           .post_old (lane_post),
-          .state_old(state_old[check*STATE_W+:STATE_W]),
+          .state_old(state_rdata[check*STATE_W+:STATE_W]),
           .delta    (delta1[check]),
           .present  ({pipe_present_reg[2:1], {6{pipe_present_reg[0]}}}),
+          .first    (pipe_first_reg),
+          .first_mag({{2{first_mag_meas_reg}}, {6{first_mag_data_reg}}}),
           .scale_k  (scale_k_reg),
           .state_new(state_new[check*STATE_W+:STATE_W]),
           .msg_new  (msg[check*POSITIONS*MSG_W+:POSITIONS*MSG_W])
@@ -303,7 +319,12 @@ module cq_bp_engine #(
   // Posteriors
   // ==========================================================================
 
+  // The word leaving at stage 4 is the one of round round4 - 1.
   wire edge6_present = round4 != {RNW{1'b0}} && round4 < rounds;
+  wire keep_data = {1'b0, round4} <= {1'b0, rounds};
+  wire keep_meas = {1'b0, round4} + final_window <= {1'b0, rounds};
+  wire word_load = valid4 && round4 != {RNW{1'b0}};
+  wire [RNW-1:0] load_round = round4 - 1'b1;
 
   cq_bp_posterior #(
       .CODE      (CODE),
@@ -315,12 +336,14 @@ module cq_bp_engine #(
       .in_valid (valid4),
       .in_round (round4),
       .in_edge6 (edge6_present),
+      .keep_data(keep_data),
+      .keep_meas(keep_meas),
       .msg      (msg),
       .llr_data (llr_data),
       .llr_meas (llr_meas),
       .out_valid(word_valid),
       .out_round(word_round),
-      .out_post (word_sum)
+      .out_post (word_post)
   );
 
   // ==========================================================================
@@ -329,15 +352,25 @@ module cq_bp_engine #(
   // Variables outside the window keep a zero posterior and decide 0. The
   // measurement decisions of the word before stand for position 6.
 
-  wire           word_in_window = word_round < rounds;
-  wire           word_meas_in_window = word_round + final_window < rounds;
   wire [  V-1:0] word_decision;
   reg  [  M-1:0] prev_meas_decision_reg;
   reg  [W*V-1:0] decision_reg;
 
-  assign word_post = word_sum & {
-    {(M * POST_W) {word_meas_in_window}}, {(N * POST_W) {word_in_window}}
-  };
+  // The round of a word is decoded as it is formed, so the word's fanout
+  // starts from flops.
+  reg  [  W-1:0] word_select_reg;
+  reg  [  M-1:0] word_delta_reg;
+  reg            word_in_window_reg;
+  reg            word_first_reg;
+
+  always @(posedge clk) begin
+    if (word_load) begin
+      word_delta_reg     <= delta_row(delta_reg, load_round);
+      word_in_window_reg <= keep_data;
+      word_first_reg     <= load_round == {RNW{1'b0}};
+      word_last_reg      <= load_round == LAST_ROUND;
+    end
+  end
 
   genvar var_index;
   generate
@@ -347,7 +380,8 @@ module cq_bp_engine #(
 
     for (round = 0; round < W; round = round + 1) begin : g_decision_round
       always @(posedge clk) begin
-        if (word_valid && word_round == round) decision_reg[round*V+:V] <= word_decision;
+        if (word_load) word_select_reg[round] <= load_round == round;
+        if (word_valid && word_select_reg[round]) decision_reg[round*V+:V] <= word_decision;
       end
     end
   endgenerate
@@ -356,9 +390,7 @@ module cq_bp_engine #(
     if (word_valid) prev_meas_decision_reg <= word_decision[N+:M];
   end
 
-  wire [M-1:0] word_delta = delta_row(delta_reg, word_round);
-  wire [M-1:0] prev_meas_decision = (word_round != {RNW{1'b0}}) ? prev_meas_decision_reg :
-      {M{1'b0}};
+  wire [M-1:0] prev_meas_decision = word_first_reg ? {M{1'b0}} : prev_meas_decision_reg;
   wire [M-1:0] syndrome_miss;
 
   generate
@@ -370,21 +402,21 @@ module cq_bp_engine #(
         assign data_decision[position] = word_decision[QUBIT];
       end
 
-      assign syndrome_miss[check] = word_delta[check] ^ (^data_decision) ^
+      assign syndrome_miss[check] = word_delta_reg[check] ^ (^data_decision) ^
           prev_meas_decision[check] ^ word_decision[N+check];
     end
   endgenerate
 
-  assign round_mismatch = word_valid && word_in_window && (|syndrome_miss);
+  assign round_miss = word_valid && word_in_window_reg && (|syndrome_miss);
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
 
-  assign busy           = busy_reg;
-  assign done           = done_reg;
-  assign converged      = converged_reg;
-  assign iterations     = iterations_reg;
-  assign decisions      = decision_reg;
+  assign busy       = busy_reg;
+  assign done       = done_reg;
+  assign converged  = converged_reg;
+  assign iterations = iterations_reg;
+  assign decisions  = decision_reg;
 
 endmodule
