@@ -128,13 +128,19 @@ module cq_osd_order #(
   // Detectors of a variable
   // ==========================================================================
   // The three checks of each data qubit, in ascending order, form a
-  // constant table made from the wiring functions.
+  // constant table made from the wiring functions. Tables indexed by a
+  // field are padded with zeros to a power of two, so that no read can
+  // pass their end.
 
-  wire [3*CW-1:0] qubit_checks[0:N-1];
+  wire [3*CW-1:0] qubit_checks[0:(1<<JW)-1];
 
   genvar q;
 
   generate
+    for (q = N; q < (1 << JW); q = q + 1) begin : g_qubit_pad
+      assign qubit_checks[q] = {(3 * CW) {1'b0}};
+    end
+
     for (q = 0; q < N; q = q + 1) begin : g_qubit
       localparam integer C0 = bp_qubit_check(q, 0);
       localparam integer C1 = bp_qubit_check(q, 1);
@@ -149,8 +155,8 @@ module cq_osd_order #(
     end
   endgenerate
 
-  wire [  DW-1:0] round_base    [0:W-1];
-  wire [  VW-1:0] round_var_base[0:W-1];
+  wire [  DW-1:0] round_base    [0:(1<<RW)-1];
+  wire [  VW-1:0] round_var_base[0:(1<<RW)-1];
   wire            a_meas;
   wire [  CW-1:0] a_meas_check;
   wire [3*CW-1:0] a_checks;
@@ -163,6 +169,11 @@ module cq_osd_order #(
   genvar round;
 
   generate
+    for (round = W; round < (1 << RW); round = round + 1) begin : g_round_pad
+      assign round_base[round]     = {DW{1'b0}};
+      assign round_var_base[round] = {VW{1'b0}};
+    end
+
     for (round = 0; round < W; round = round + 1) begin : g_round
       localparam integer DET_BASE = round * M;
       localparam integer VAR_BASE = round * V;
@@ -211,33 +222,49 @@ module cq_osd_order #(
   // one cycle, so the next variable already sees the rows of this one and
   // candidates that share a detector need no forwarding.
 
-  reg  [DETS-1:0] map_valid_reg;
-  reg  [ROWW-1:0] map_row_reg        [0:DETS-1];
+  reg  [   DETS-1:0] map_valid_reg;
+  reg  [   ROWW-1:0] map_row_reg        [   0:DETS-1];
 
-  reg  [    KW:0] candidates_reg;
-  reg  [  ROWW:0] rows_used_reg;
-  reg  [  EW-1:0] examined_reg;
+  reg  [       KW:0] candidates_reg;
+  reg  [     ROWW:0] rows_used_reg;
+  reg  [     EW-1:0] examined_reg;
 
-  wire [     2:0] b_known;
-  wire [     2:0] b_new;
-  wire [     2:0] b_syn;
-  wire [ROWW-1:0] b_old_row          [     0:2];
-  wire [ROWW-1:0] b_row              [     0:2];
-  wire [     1:0] b_new_count;
-  wire [  ROWW:0] b_rows_after;
-  wire            b_take;
-  wire [    KW:0] b_candidates_after;
-  wire [  EW-1:0] b_examined_after;
-  wire [  ROWW:0] b_first_row        [     0:2];
+  wire [        2:0] b_known;
+  wire [        2:0] b_new;
+  wire [        2:0] b_syn;
+  wire [   ROWW-1:0] b_old_row          [        0:2];
+  wire [   ROWW-1:0] b_row              [        0:2];
+  wire [        1:0] b_new_count;
+  wire [     ROWW:0] b_rows_after;
+  wire               b_take;
+  wire [       KW:0] b_candidates_after;
+  wire [     EW-1:0] b_examined_after;
+  wire [     ROWW:0] b_first_row        [        0:2];
+
+  wire [(1<<DW)-1:0] map_valid_span;
+  wire [(1<<DW)-1:0] detectors_span;
+  wire [   ROWW-1:0] map_row_span       [0:(1<<DW)-1];
 
   genvar e;
 
   generate
+    for (e = 0; e < (1 << DW); e = e + 1) begin : g_span
+      if (e < DETS) begin : g_used
+        assign map_valid_span[e] = map_valid_reg[e];
+        assign detectors_span[e] = detectors[e];
+        assign map_row_span[e]   = map_row_reg[e];
+      end else begin : g_pad
+        assign map_valid_span[e] = 1'b0;
+        assign detectors_span[e] = 1'b0;
+        assign map_row_span[e]   = {ROWW{1'b0}};
+      end
+    end
+
     for (e = 0; e < 3; e = e + 1) begin : g_entry
-      assign b_known[e]   = map_valid_reg[b_det_reg[e]];
-      assign b_old_row[e] = map_row_reg[b_det_reg[e]];
+      assign b_known[e]   = map_valid_span[b_det_reg[e]];
+      assign b_old_row[e] = map_row_span[b_det_reg[e]];
       assign b_new[e]     = b_det_valid_reg[e] & ~b_known[e];
-      assign b_syn[e]     = detectors[b_det_reg[e]] & b_new[e];
+      assign b_syn[e]     = detectors_span[b_det_reg[e]] & b_new[e];
       assign b_row[e]     = b_new[e] ? b_first_row[e][ROWW-1:0] : b_old_row[e];
     end
   endgenerate

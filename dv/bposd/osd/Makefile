@@ -55,9 +55,10 @@ elim: $(ELIM_RUNS)
 # ----------------------------------------------------------------------------
 # Order and eliminate against the reference model
 # ----------------------------------------------------------------------------
-# A configuration is CODE, check type and optionally small limits:
-# c0z, c0x, c1z, c1x, and c1z-s with K_MAX 8, R_MAX 16 and E_MAX 16.
-ORDER_CONFIGS := c0z c0x c1z c1x c1z-s
+# A configuration is CODE, check type and optionally other limits: c1z-s
+# has K_MAX 8, R_MAX 16 and E_MAX 16 (examined limit), and c1z-w has K_MAX
+# 128, R_MAX 128 and E_MAX 256 (row limit and exhausted scans).
+ORDER_CONFIGS := c0z c0x c1z c1x c1z-s c1z-w
 ORDER_SEEDS   := 1 2
 MODEL_DIR     := $(ROOT)/dv/bposd/model
 MODEL_SRCS    := $(MODEL_DIR)/cq_bp_code.cpp $(MODEL_DIR)/cq_bp_window.cpp $(MODEL_DIR)/cq_bp_stream.cpp
@@ -65,8 +66,11 @@ ORDER_RTL     := $(ROOT)/rtl/cq_osd_scan.v $(ROOT)/rtl/cq_osd_order.v $(ROOT)/rt
 ORDER_CHECKERS := $(CHECKERS)
 ocfg_code  = $(if $(findstring c1,$(1)),1,0)
 ocfg_ct    = $(if $(findstring x,$(1)),1,0)
-ocfg_small = $(if $(findstring -s,$(1)),-GK_MAX=8 -GR_MAX=16 -GE_MAX=16,)
-ocfg_def   = $(if $(findstring -s,$(1)),-DCQ_K_MAX=8 -DCQ_R_MAX=16 -DCQ_E_MAX=16,)
+ocfg_lim   = $(if $(findstring -s,$(1)),8 16 16,$(if $(findstring -w,$(1)),128 128 256,))
+ocfg_small = $(if $(call ocfg_lim,$(1)),-GK_MAX=$(word 1,$(call ocfg_lim,$(1))) \
+               -GR_MAX=$(word 2,$(call ocfg_lim,$(1))) -GE_MAX=$(word 3,$(call ocfg_lim,$(1))))
+ocfg_def   = $(if $(call ocfg_lim,$(1)),-DCQ_K_MAX=$(word 1,$(call ocfg_lim,$(1))) \
+               -DCQ_R_MAX=$(word 2,$(call ocfg_lim,$(1))) -DCQ_E_MAX=$(word 3,$(call ocfg_lim,$(1))))
 ORDER_BIN = $(BUILD)/order_$(1)/Vcq_osd_bench
 
 define order_build

@@ -305,6 +305,9 @@ int main(int argc, char** argv) {
                : shape == 2 ? kRMax / 2 + static_cast<int>(rng() % kRMax)
                             : kRMax + static_cast<int>(rng() % (2 * kRMax));
     int attempts = w % 17 == 0 ? 0 : 1 + static_cast<int>(rng() % (2 * kKMax));
+    // Every sixth window tries far more candidates, so that the rows run
+    // up to R_MAX and the array's last rows are used.
+    if (shape == 5) attempts = 6 * kKMax;
     bool planted = (w % 3) != 0;
     int density = static_cast<int>(rng() % 60);
     Problem problem = make_problem(rng, pool, attempts, planted, density);

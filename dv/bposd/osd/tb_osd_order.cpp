@@ -62,8 +62,12 @@ struct Window {
 };
 
 // Posterior shapes: uniform, reliable with a few likely errors, a few
-// repeated values (long runs in one bin), and almost all at +127.
-Window make_window(std::mt19937_64& rng, const cqbp::Build& b, int shape) {
+// repeated values (long runs in one bin), almost all at +127, and a planted
+// error set whose detectors form delta, with the errors and some noise
+// given negative posteriors as BP would.
+constexpr int kShapes = 5;
+
+Window make_window(std::mt19937_64& rng, const cqbp::Build& b, const cqbp::Model& model, int shape) {
   Window w;
   int vr = b.V(), m = b.M();
   w.rounds = 1 + static_cast<int>(rng() % b.W);
@@ -94,6 +98,20 @@ Window make_window(std::mt19937_64& rng, const cqbp::Build& b, int shape) {
       w.delta[d] = bit;
     else
       w.noise[d] = bit;
+  }
+  if (shape == 4) {
+    std::fill(w.delta.begin(), w.delta.end(), 0);
+    int per_mille = 2 + static_cast<int>(rng() % 25);
+    for (int v = 0; v < w.rounds * vr; ++v) {
+      if (!model.in_window(v, w.rounds, w.final)) continue;
+      bool error = static_cast<int>(rng() % 1000) < per_mille;
+      bool noise = static_cast<int>(rng() % 1000) < per_mille;
+      int p = error ? static_cast<int>(rng() % 120) - 110
+                    : (noise ? static_cast<int>(rng() % 60) - 30 : 10 + static_cast<int>(rng() % 118));
+      w.posteriors[v] = static_cast<int8_t>(p);
+      if (error)
+        for (int d : model.variable_detectors(v, w.rounds, w.final)) w.delta[d] ^= 1;
+    }
   }
   return w;
 }
@@ -288,7 +306,7 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   uint64_t seed = 1;
-  int windows = 200;
+  int windows = 250;
   for (int i = 1; i < argc; ++i) {
     if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 10);
     if (!strncmp(argv[i], "+windows=", 9)) windows = atoi(argv[i] + 9);
@@ -296,14 +314,16 @@ int main(int argc, char** argv) {
   cqbp::Build build = make_build();
   std::mt19937_64 rng(seed);
   Bench bench(context.get(), build);
+  cqbp::Model model(build);
 
   Stats stats;
   int failures = 0;
   for (int n = 0; n < windows; ++n) {
-    Window w = make_window(rng, build, n % 4);
+    Window w = make_window(rng, build, model, n % kShapes);
     std::string error = bench.run(w, stats);
     if (!error.empty() && ++failures <= 10)
-      printf("FAIL window %d (R %d, final %d, shape %d): %s\n", n, w.rounds, w.final, n % 4, error.c_str());
+      printf("FAIL window %d (R %d, final %d, shape %d): %s\n", n, w.rounds, w.final, n % kShapes,
+             error.c_str());
   }
   printf("order CODE %d CHECK_TYPE %d K_MAX %d R_MAX %d E_MAX %d seed %llu: %d windows\n", build.code,
          build.check_type, build.K_MAX, build.R_MAX, build.E_MAX, static_cast<unsigned long long>(seed), windows);
