@@ -47,27 +47,14 @@ module cq_osd_scan #(
 
   // Bin of a posterior, one-hot
   function [BINS-1:0] bin_of;
-    input [7:0] post;
-    reg signed [7:0] p;
+    input [4:0] post_eighths;
+    reg [5:0] coarse;
     begin
-      p = post;
+      coarse = {post_eighths[4], post_eighths} + 6'd8;
       bin_of = {BINS{1'b0}};
-      if (p <= -8'sd64) bin_of[0] = 1'b1;
-      else if (p <= -8'sd32) bin_of[1] = 1'b1;
-      else if (p <= -8'sd16) bin_of[2] = 1'b1;
-      else if (p <= -8'sd8) bin_of[3] = 1'b1;
-      else if (p <= -8'sd4) bin_of[4] = 1'b1;
-      else if (p <= -8'sd2) bin_of[5] = 1'b1;
-      else if (p == -8'sd1) bin_of[6] = 1'b1;
-      else if (p == 8'sd0) bin_of[7] = 1'b1;
-      else if (p == 8'sd1) bin_of[8] = 1'b1;
-      else if (p <= 8'sd3) bin_of[9] = 1'b1;
-      else if (p <= 8'sd7) bin_of[10] = 1'b1;
-      else if (p <= 8'sd15) bin_of[11] = 1'b1;
-      else if (p <= 8'sd31) bin_of[12] = 1'b1;
-      else if (p <= 8'sd63) bin_of[13] = 1'b1;
-      else if (p <= 8'sd126) bin_of[14] = 1'b1;
-      else bin_of[15] = 1'b1;
+      if (coarse[5]) bin_of[0] = 1'b1;
+      else if (coarse[4]) bin_of[15] = 1'b1;
+      else bin_of[coarse[3:0]] = 1'b1;
     end
   endfunction
 
@@ -162,7 +149,7 @@ module cq_osd_scan #(
     present = {BINS{1'b0}};
     match   = {V{1'b0}};
     for (j = 0; j < V; j = j + 1) begin
-      hot      = bin_of(post_rd_data[8*j+:8]) & {BINS{j < N ? data_window : data_meas_window}};
+      hot      = bin_of(post_rd_data[8*j+3+:5]) & {BINS{j < N ? data_window : data_meas_window}};
       present  = present | hot;
       match[j] = |(hot & data_bin_reg);
     end
