@@ -29,7 +29,9 @@ TASKS  := dispatcher:bmc dispatcher:cover \
           queue:prove queue:time queue:cover \
           credit:prove credit:cover \
           collect:bmc collect:cover \
-          frame:prove frame:cover
+          frame:prove frame:cover \
+          bp_ctrl:prove bp_ctrl:cover \
+          osd_elim:prove osd_elim:cover
 PROOFS := $(foreach t,$(TASKS),$(t) $(word 1,$(subst :, ,$(t))):slang_$(word 2,$(subst :, ,$(t))))
 
 # Known failures run and are reported, and neither pass nor fail the
