@@ -532,7 +532,7 @@ module cq_formal_bp_ctrl #(
       cover (commit_done && final_window && segment_reg == 2);
       cover (commit_done && commit_source_reg && !first_reg);
       cover (commit_done && commit_reasons[REASON_INCONSISTENT]);
-      cover (window_start && held_reg == RING && segment_reg != 0);
+      cover (ring_count == RING && in_flight_reg && !commit_ready && segment_reg != 0);
     end
   end
 
