@@ -13,10 +13,12 @@ SHELL   := /bin/bash
 VERILATOR ?= verilator
 JOBS      ?= 4
 
-# The harness compiles at -O2 for any host, so -march=native is never given.
-CXX_OPT   := -O2
+# The generated model is large and the tests are short, so an unoptimized
+# compile costs less in all than an optimized one. -march=native is never
+# given.
+CXX_OPT   ?= -O1
 VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
-             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)"
+             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT)"
 RUN_FLAGS := +verilator+rand+reset+2
 
 # The Verilator runtime and the harness are the same in every build, so

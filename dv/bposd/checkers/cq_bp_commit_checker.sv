@@ -212,8 +212,9 @@ module cq_bp_commit_checker #(
   assert property (done && final_pending |-> carry == '0)
   else $error("carry not cleared after a final window");
 
+  // The first cycle after a reset compares with the value from before it
   a_carry_changes_at_done :
-  assert property ($changed(carry) |-> done)
+  assert property (!$past(!rst_n) && $changed(carry) |-> done)
   else $error("carry changed outside a commit");
 
   // ==========================================================================
