@@ -86,6 +86,7 @@ module cq_formal_frame #(
   wire                 ev_result;
   wire [          1:0] ev_order;
   wire [          1:0] ev_invalid;
+  wire [          1:0] ev_summary_drop;
 
   cq_seq_frame #(
       .D(D)
@@ -122,7 +123,8 @@ module cq_formal_frame #(
       .snap_rdata      (snap_rdata),
       .ev_result       (ev_result),
       .ev_order        (ev_order),
-      .ev_invalid      (ev_invalid)
+      .ev_invalid      (ev_invalid),
+      .ev_summary_drop (ev_summary_drop)
   );
 
   // ==========================================================================
@@ -237,6 +239,7 @@ module cq_formal_frame #(
       assert (results_held <= SEQ_RESULTS);
       assert (lead_x <= MAX_OPEN && lead_z <= MAX_OPEN);
       assert (lead_raw <= MAX_OPEN && open_count <= MAX_OPEN);
+      assert (ev_summary_drop == 2'b00);
     end
   end
 

@@ -180,7 +180,7 @@ localparam integer FST_LAST         = 18;
 // ----------------------------------------------------------------------------
 // Sticky error bits
 // ----------------------------------------------------------------------------
-localparam integer ERR_W            = 10;
+localparam integer ERR_W            = 11;
 localparam integer ERR_LATE         = 0;
 localparam integer ERR_FEEDBACK     = 1;
 localparam integer ERR_SLIP         = 2;
@@ -191,6 +191,7 @@ localparam integer ERR_ORDER        = 6;
 localparam integer ERR_INVALID      = 7;
 localparam integer ERR_PROGRAM      = 8;
 localparam integer ERR_PROGRAM_IRQ  = 9;
+localparam integer ERR_OVERRUN      = 10;
 
 // Program error causes
 localparam [1:0] PERR_NONE          = 2'd0;

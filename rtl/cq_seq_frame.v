@@ -44,7 +44,8 @@ module cq_seq_frame #(
     // counted events
     output wire        ev_result,
     output wire [ 1:0] ev_order,
-    output wire [ 1:0] ev_invalid
+    output wire [ 1:0] ev_invalid,
+    output wire [ 1:0] ev_summary_drop
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -103,6 +104,7 @@ module cq_seq_frame #(
 
   reg                          join_reg;
   wire [                  1:0] summary_push;
+  wire [                  1:0] summary_drop;
   wire [                  1:0] summary_ripe_next;
   wire [      2*SUMMARY_W-1:0] summary_head;
 
@@ -298,23 +300,27 @@ module cq_seq_frame #(
       // ------------------------------------------------------------------------
       // Summary queue
       // ------------------------------------------------------------------------
-      // Every summary belongs to an experiment started and not yet joined, and
-      // the core starts at most four of them, so a push never meets a full
-      // queue even though the ready lags the push by a cycle.
+      // The ready looks at the count before the push of the previous status
+      // beat, so a decoder that ends more experiments than were started can
+      // push into a full queue. That summary is dropped and counted.
       reg  [    SUMMARY_W-1:0] summary_reg        [0:SEQ_SUMMARIES-1];
       wire [    SUMMARY_W-1:0] summary_new;
       wire [SUMMARY_CNT_W-1:0] summary_count_next;
+      wire                     summary_kept;
 
       assign summary_push[gt] = status_beat & last;
+      assign summary_drop[gt] = summary_push[gt] & ~join_reg
+          & (summary_count_reg == SEQ_SUMMARIES[SUMMARY_CNT_W-1:0]);
+      assign summary_kept = summary_push[gt] & ~summary_drop[gt];
       assign summary_new = {invalid_next, order_next, flip_next};
 
       assign summary_count_next = summary_count_reg
-          + {{(SUMMARY_CNT_W - 1) {1'b0}}, summary_push[gt]}
+          + {{(SUMMARY_CNT_W - 1) {1'b0}}, summary_kept}
           - {{(SUMMARY_CNT_W - 1) {1'b0}}, join_reg};
 
       // ripe next cycle: held then and not pushed in this cycle
       assign summary_ripe_next[gt] = (summary_count_next
-          > {{(SUMMARY_CNT_W - 1) {1'b0}}, summary_push[gt]});
+          > {{(SUMMARY_CNT_W - 1) {1'b0}}, summary_kept});
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -560,18 +566,22 @@ module cq_seq_frame #(
 
   reg [1:0] ev_order_reg;
   reg [1:0] ev_invalid_reg;
+  reg [1:0] ev_summary_drop_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ev_order_reg   <= 2'b00;
-      ev_invalid_reg <= 2'b00;
+      ev_order_reg        <= 2'b00;
+      ev_invalid_reg      <= 2'b00;
+      ev_summary_drop_reg <= 2'b00;
     end else begin
-      ev_order_reg   <= order_event;
-      ev_invalid_reg <= invalid_event;
+      ev_order_reg        <= order_event;
+      ev_invalid_reg      <= invalid_event;
+      ev_summary_drop_reg <= summary_drop;
     end
   end
 
-  assign ev_order   = ev_order_reg;
-  assign ev_invalid = ev_invalid_reg;
+  assign ev_order        = ev_order_reg;
+  assign ev_invalid      = ev_invalid_reg;
+  assign ev_summary_drop = ev_summary_drop_reg;
 
 endmodule

@@ -69,6 +69,7 @@ module cq_seq_regs #(
     input  wire        ev_result,
     input  wire [ 1:0] ev_order,
     input  wire [ 1:0] ev_invalid,
+    input  wire [ 1:0] ev_summary_drop,
     input  wire        ev_program_error,
     input  wire        ev_program_irq,
     output wire        irq
@@ -115,6 +116,7 @@ module cq_seq_regs #(
   localparam [ADDR_W-1:0] ADDR_CNT_ORDER      = 12'h068;
   localparam [ADDR_W-1:0] ADDR_CNT_INVALID    = 12'h06C;
   localparam [ADDR_W-1:0] ADDR_PEAK_FIFO      = 12'h070;
+  localparam [ADDR_W-1:0] ADDR_CNT_OVERRUN    = 12'h074;
   localparam [ADDR_W-1:0] ADDR_PROG_ADDR      = 12'h080;
   localparam [ADDR_W-1:0] ADDR_PROG_WDATA_LO  = 12'h084;
   localparam [ADDR_W-1:0] ADDR_PROG_WDATA_HI  = 12'h088;
@@ -185,7 +187,8 @@ module cq_seq_regs #(
       ADDR_ROUND_TIMEOUT, ADDR_PC, ADDR_EXPERIMENTS, ADDR_PROG_ERROR, ADDR_TIME_LO, ADDR_TIME_HI,
       ADDR_CNT_CLEAR, ADDR_CNT_COMMANDS, ADDR_CNT_LATE, ADDR_CNT_FEEDBACK, ADDR_CNT_COND_FALSE,
       ADDR_CNT_SLIP, ADDR_CNT_UNEXPECTED, ADDR_CNT_DUPLICATE, ADDR_CNT_INCOMPLETE, ADDR_CNT_ROUNDS,
-      ADDR_CNT_RESULTS, ADDR_CNT_ORDER, ADDR_CNT_INVALID, ADDR_PEAK_FIFO, ADDR_PROG_ADDR,
+      ADDR_CNT_RESULTS, ADDR_CNT_ORDER, ADDR_CNT_INVALID, ADDR_PEAK_FIFO, ADDR_CNT_OVERRUN,
+      ADDR_PROG_ADDR,
       ADDR_PROG_WDATA_LO, ADDR_PROG_WDATA_HI, ADDR_PROG_RDATA_LO, ADDR_PROG_RDATA_HI,
       ADDR_MAP_ADDR, ADDR_MAP_WDATA0, ADDR_MAP_WDATA1, ADDR_MAP_WDATA2, ADDR_MAP_RDATA0,
       ADDR_MAP_RDATA1, ADDR_MAP_RDATA2:
@@ -461,6 +464,7 @@ module cq_seq_regs #(
     error_set[ERR_INVALID]     = |ev_invalid;
     error_set[ERR_PROGRAM]     = ev_program_error;
     error_set[ERR_PROGRAM_IRQ] = ev_program_irq;
+    error_set[ERR_OVERRUN]     = |ev_summary_drop;
   end
 
   always @(*) begin
@@ -475,6 +479,7 @@ module cq_seq_regs #(
     error_clear[ERR_INVALID]     = errors_clear_history[LAG_SEGMENT*ERR_W+ERR_INVALID];
     error_clear[ERR_PROGRAM]     = errors_clear_history[LAG_PROGRAM*ERR_W+ERR_PROGRAM];
     error_clear[ERR_PROGRAM_IRQ] = errors_clear_history[LAG_PROGRAM*ERR_W+ERR_PROGRAM_IRQ];
+    error_clear[ERR_OVERRUN]     = errors_clear_history[LAG_SEGMENT*ERR_W+ERR_OVERRUN];
   end
 
   always @(posedge clk) begin
@@ -492,7 +497,7 @@ module cq_seq_regs #(
   // events that reach it within its lag, which are those of the write cycle
   // and before.
 
-  localparam integer NUM_COUNTERS = 12;
+  localparam integer NUM_COUNTERS = 13;
 
   // verilog_format: off
   localparam integer CNT_COMMANDS   = 0;
@@ -507,6 +512,7 @@ module cq_seq_regs #(
   localparam integer CNT_RESULTS    = 9;
   localparam integer CNT_ORDER      = 10;
   localparam integer CNT_INVALID    = 11;
+  localparam integer CNT_OVERRUN    = 12;
   // verilog_format: on
 
   reg     [      DATA_W-1:0] counter_reg  [0:NUM_COUNTERS-1];
@@ -531,6 +537,9 @@ module cq_seq_regs #(
     counter_step[CNT_INVALID] = {
       2'd0, ev_invalid[1] & ev_invalid[0], ev_invalid[1] ^ ev_invalid[0]
     };
+    counter_step[CNT_OVERRUN] = {
+      2'd0, ev_summary_drop[1] & ev_summary_drop[0], ev_summary_drop[1] ^ ev_summary_drop[0]
+    };
   end
 
   always @(*) begin
@@ -547,6 +556,7 @@ module cq_seq_regs #(
     counter_hold[CNT_RESULTS]    = cnt_clear_recent[LAG_RESULTS];
     counter_hold[CNT_ORDER]      = cnt_clear_recent[LAG_SEGMENT];
     counter_hold[CNT_INVALID]    = cnt_clear_recent[LAG_SEGMENT];
+    counter_hold[CNT_OVERRUN]    = cnt_clear_recent[LAG_SEGMENT];
   end
 
   always @(posedge clk) begin
@@ -633,6 +643,7 @@ module cq_seq_regs #(
         read_data[6:0]           = peak_x_reg;
         read_data[PEAK_Z_LSB+:7] = peak_z_reg;
       end
+      ADDR_CNT_OVERRUN:    read_data = counter_reg[CNT_OVERRUN];
       ADDR_PROG_ADDR:      read_data[SEQ_PC_W-1:0] = prog_addr_reg;
       ADDR_PROG_WDATA_LO:  read_data = prog_lo_reg;
       ADDR_PROG_WDATA_HI:  read_data = prog_hi_reg;

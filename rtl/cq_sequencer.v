@@ -197,6 +197,7 @@ module cq_sequencer #(
   wire                       ev_result;
   wire [                1:0] ev_order;
   wire [                1:0] ev_invalid;
+  wire [                1:0] ev_summary_drop;
   wire                       ev_program_error;
   wire                       ev_program_irq;
 
@@ -261,6 +262,7 @@ module cq_sequencer #(
       .ev_result       (ev_result),
       .ev_order        (ev_order),
       .ev_invalid      (ev_invalid),
+      .ev_summary_drop (ev_summary_drop),
       .ev_program_error(ev_program_error),
       .ev_program_irq  (ev_program_irq),
       .irq             (irq)
@@ -541,7 +543,8 @@ module cq_sequencer #(
       .snap_rdata      (snap_rdata),
       .ev_result       (ev_result),
       .ev_order        (ev_order),
-      .ev_invalid      (ev_invalid)
+      .ev_invalid      (ev_invalid),
+      .ev_summary_drop (ev_summary_drop)
   );
 
 endmodule

@@ -203,6 +203,7 @@ module cq_seq_cover_top (
     input logic        ev_incomplete,
     input logic [ 1:0] ev_order,
     input logic [ 1:0] ev_invalid,
+    input logic [ 1:0] ev_summary_drop,
     input logic        alloc_valid,
     input logic        alloc_slip,
     input logic        close_valid,
@@ -292,6 +293,8 @@ module cq_seq_cover_top (
   c_seq_invalid_x : cover property (rst_n && ev_invalid[1]);
   c_seq_summary_full_z : cover property (rst_n && s_frame_z_tvalid && !s_frame_z_tready);
   c_seq_summary_full_x : cover property (rst_n && s_frame_x_tvalid && !s_frame_x_tready);
+  c_seq_summary_drop_z : cover property (rst_n && ev_summary_drop[0]);
+  c_seq_summary_drop_x : cover property (rst_n && ev_summary_drop[1]);
   c_seq_result_held : cover property (rst_n && m_result_tvalid && !m_result_tready);
   c_seq_result_valid : cover property (result_taken && m_result_tdata[18]);
   c_seq_result_invalid : cover property (result_taken && !m_result_tdata[18] && !m_result_tdata[19]);

@@ -59,6 +59,7 @@ bind cq_sequencer cq_seq_cover_top u_cover_top (
     .ev_incomplete   (ev_incomplete),
     .ev_order        (ev_order),
     .ev_invalid      (ev_invalid),
+    .ev_summary_drop (ev_summary_drop),
     .alloc_valid     (alloc_valid),
     .alloc_slip      (alloc_slip),
     .close_valid     (close_valid),

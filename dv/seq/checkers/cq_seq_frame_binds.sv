@@ -24,6 +24,7 @@ bind cq_seq_frame cq_seq_frame_checker #(
     .lq_value(lq_value),
     .ev_result(ev_result),
     .ev_invalid(ev_invalid),
+    .ev_summary_drop(ev_summary_drop),
     .summary_push(summary_push),
     .summary_z_count(32'(g_type[0].summary_count_reg)),
     .summary_x_count(32'(g_type[1].summary_count_reg)),

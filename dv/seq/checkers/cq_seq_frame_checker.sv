@@ -29,6 +29,7 @@ module cq_seq_frame_checker #(
     // counted events
     input logic        ev_result,
     input logic [ 1:0] ev_invalid,
+    input logic [ 1:0] ev_summary_drop,
     // queue occupancy
     input logic [ 1:0] summary_push,
     input logic [31:0] summary_z_count,
@@ -93,12 +94,16 @@ module cq_seq_frame_checker #(
   // Queues
   // ==========================================================================
 
-  // the core's limit of four experiments in flight keeps every queue in bounds
-  a_summary_z_room :
-  assert property (summary_push[0] |-> summary_z_count < SEQ_SUMMARIES || result_joined);
+  // a push into a full queue that no join empties is dropped and counted
+  a_summary_z_drop :
+  assert property (ev_summary_drop[0] == $past(
+      summary_push[0] && summary_z_count == SEQ_SUMMARIES && !result_joined
+  ));
 
-  a_summary_x_room :
-  assert property (summary_push[1] |-> summary_x_count < SEQ_SUMMARIES || result_joined);
+  a_summary_x_drop :
+  assert property (ev_summary_drop[1] == $past(
+      summary_push[1] && summary_x_count == SEQ_SUMMARIES && !result_joined
+  ));
 
   a_summary_z_bound :
   assert property (summary_z_count <= SEQ_SUMMARIES);
@@ -200,6 +205,8 @@ module cq_seq_frame_checker #(
   // ==========================================================================
   // Each stream's flip parity of an experiment is kept from its segments,
   // and the results leave in the order the experiments ended on each stream.
+  // A full queue takes no status beat until the drop is reported, so a
+  // dropped summary is the last one kept here.
 
   logic flips_z[$];
   logic flips_x[$];
@@ -222,6 +229,8 @@ module cq_seq_frame_checker #(
         if (flips_z.size() > 0) void'(flips_z.pop_front());
         if (flips_x.size() > 0) void'(flips_x.pop_front());
       end
+      if (ev_summary_drop[0] && flips_z.size() > 0) void'(flips_z.pop_back());
+      if (ev_summary_drop[1] && flips_x.size() > 0) void'(flips_x.pop_back());
       if (status_z) begin
         parity_z <= s_frame_z_tdata[FST_LAST] ? 1'b0 : parity_z ^ s_frame_z_tdata[FST_FLIP];
         if (s_frame_z_tdata[FST_LAST]) flips_z.push_back(parity_z ^ s_frame_z_tdata[FST_FLIP]);

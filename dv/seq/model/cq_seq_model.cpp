@@ -42,13 +42,14 @@ constexpr int TYPE_X = 1;
 
 enum CounterId {
   C_COMMANDS, C_LATE, C_FEEDBACK, C_COND_FALSE, C_SLIP, C_UNEXPECTED,
-  C_DUPLICATE, C_INCOMPLETE, C_ROUNDS, C_RESULTS, C_ORDER, C_INVALID, C_NONE,
+  C_DUPLICATE, C_INCOMPLETE, C_ROUNDS, C_RESULTS, C_ORDER, C_INVALID, C_OVERRUN, C_NONE,
 };
 
 uint32_t Counters::*const COUNTER_FIELDS[] = {
     &Counters::commands,   &Counters::late,       &Counters::feedback, &Counters::cond_false,
     &Counters::slip,       &Counters::unexpected, &Counters::duplicate, &Counters::incomplete,
     &Counters::rounds,     &Counters::results,    &Counters::order,    &Counters::invalid,
+    &Counters::overrun,
 };
 
 enum Cause { PERR_ILLEGAL = 1, PERR_LOOP = 2, PERR_NO_FINAL = 3 };
@@ -427,6 +428,7 @@ struct Model::State {
   void take(const FormItem& item, int64_t c);
   void frames(int type, bool valid, uint32_t data, bool last, int64_t c);
   void join(int64_t c);
+  void overrun(int type, int64_t c);
   void abort(int64_t b, bool error);
   void end_of_cycle(int64_t c);
   void program_error(int64_t c, int cause);
@@ -1197,6 +1199,18 @@ void Model::State::join(int64_t c) {
   ++joined;
 }
 
+// A summary pushed in c into a queue that still holds four after the join of
+// c has no room and is dropped. The snapshot and the logical state keep the
+// status beat.
+void Model::State::overrun(int type, int64_t c) {
+  std::deque<Summary>& queue = tracker[type].summaries;
+  auto pushed = std::find_if(queue.begin(), queue.end(), [c](const Summary& s) { return s.pushed == c; });
+  if (pushed == queue.end() || summary_count(type, c) < SUMMARY_DEPTH) return;
+  queue.erase(pushed);
+  event(c, C_OVERRUN, ERR_OVERRUN);
+  if (trace) std::fprintf(stderr, "%lld summary %c dropped\n", (long long)c, type == TYPE_X ? 'x' : 'z');
+}
+
 // ----------------------------------------------------------------------------
 // Registers
 // ----------------------------------------------------------------------------
@@ -1277,6 +1291,7 @@ bool Model::State::read(uint32_t address, int64_t c, uint32_t& value) const {
     case REG_CNT_ORDER: value = k.order; return true;
     case REG_CNT_INVALID: value = k.invalid; return true;
     case REG_PEAK_FIFO: value = (peak[TYPE_X] & 0x7f) | ((peak[TYPE_Z] & 0x7f) << 8); return true;
+    case REG_CNT_OVERRUN: value = k.overrun; return true;
     case REG_PROG_ADDR: value = prog_addr; return true;
     case REG_PROG_WDATA_LO: value = prog_lo; return true;
     case REG_PROG_WDATA_HI: value = prog_hi; return true;
@@ -1346,8 +1361,8 @@ void Model::State::apb(const Inputs& in, int64_t c, bool run_allowed) {
       }
       break;
     }
-    case REG_ERRORS: errors_clear_now |= d & 0x3ff; break;
-    case REG_IRQ_ENABLE: irq_enable = d & 0x3ff; break;
+    case REG_ERRORS: errors_clear_now |= d & ERR_MASK; break;
+    case REG_IRQ_ENABLE: irq_enable = d & ERR_MASK; break;
     case REG_START_PC: start_pc = d & 0x3ff; break;
     case REG_ROUND_TIMEOUT: timeout = d & 0xffff; break;
     case REG_CNT_CLEAR: clear_now = d & 1; break;
@@ -1514,6 +1529,7 @@ void Model::step(const Inputs& in) {
   if (frame_ready[TYPE_Z]) s.frames(TYPE_Z, in.frame_z_tvalid, in.frame_z_tdata, in.frame_z_tlast, c);
 
   s.join(c);
+  for (int type : {TYPE_Z, TYPE_X}) s.overrun(type, c);
 
   if (result_accept) {
     if (s.trace) std::fprintf(stderr, "%lld result accept\n", (long long)c);

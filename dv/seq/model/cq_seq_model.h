@@ -90,6 +90,7 @@ enum Reg : uint32_t {
   REG_CNT_ORDER      = 0x068,
   REG_CNT_INVALID    = 0x06C,
   REG_PEAK_FIFO      = 0x070,
+  REG_CNT_OVERRUN    = 0x074,
   REG_PROG_ADDR      = 0x080,
   REG_PROG_WDATA_LO  = 0x084,
   REG_PROG_WDATA_HI  = 0x088,
@@ -120,18 +121,20 @@ enum ErrorBit : uint32_t {
   ERR_INVALID     = 1u << 7,
   ERR_PROGRAM     = 1u << 8,
   ERR_PROGRAM_IRQ = 1u << 9,
+  ERR_OVERRUN     = 1u << 10,
 };
+constexpr uint32_t ERR_MASK = 0x7ff;
 
 // Counters, in register order from CNT_COMMANDS. An event counts at the end
 // of its cycle: an accepted command, a drop in its release cycle, a slip in
 // its stall cycle, a dropped result in the cycle of its beat, an incomplete
-// round in its formation cycle F, a written round in F + 1, a frame error one
-// cycle after its status word. The cycle matters only against CNT_CLEAR and
-// ERRORS writes.
+// round in its formation cycle F, a written round in F + 1, a frame error and
+// a dropped summary one cycle after their status word. The cycle matters only
+// against CNT_CLEAR and ERRORS writes.
 struct Counters {
   uint32_t commands = 0, late = 0, feedback = 0, cond_false = 0, slip = 0;
   uint32_t unexpected = 0, duplicate = 0, incomplete = 0, rounds = 0;
-  uint32_t results = 0, order = 0, invalid = 0;
+  uint32_t results = 0, order = 0, invalid = 0, overrun = 0;
 };
 
 // ----------------------------------------------------------------------------

@@ -250,7 +250,7 @@ void test_registers() {
   b.write(REG_ID, 5, &err);
   CHECK(!err && b.read(REG_ID) == 0x43530100, "read-only write ignored without error");
   b.write(REG_IRQ_ENABLE, 0xffffffff);
-  CHECK(b.read(REG_IRQ_ENABLE) == 0x3ff, "IRQ_ENABLE width");
+  CHECK(b.read(REG_IRQ_ENABLE) == ERR_MASK, "IRQ_ENABLE width");
 
   uint32_t time = 0;
   int64_t access = b.apb(false, REG_TIME_LO, 0, &time);
@@ -857,6 +857,26 @@ void test_frame_ready() {
   CHECK(b.frames[0].size() == 10 && b.last.frame_x_tready, "fifth segment held after its first word");
 }
 
+// Five last status words back to back on both streams with no experiment
+// started: accepted in 0 to 4, pushed in 1 to 5, and the push in 5 finds four
+void test_overrun() {
+  Bench b;
+  uint32_t status = 1u << 17 | 1u << 18;
+  for (int k = 0; k < 5; ++k)
+    for (int type : {0, 1}) b.frames[type].push_back({status, true, 0});
+  int64_t low = -1;
+  while (b.now < 20) {
+    b.cycle();
+    if (!b.last.frame_z_tready && low < 0) low = b.now - 1;
+  }
+  CHECK(low == 5 && !b.last.frame_x_tready, "s_frame_z_tready low from %lld, want 5", (long long)low);
+  CHECK(b.frames[0].empty() && b.frames[1].empty(), "all five status words accepted");
+  CHECK(b.model.counters().overrun == 2 && b.model.errors() == ERR_OVERRUN, "overrun %u, errors %x",
+        b.model.counters().overrun, b.model.errors());
+  CHECK(b.read(REG_CNT_OVERRUN) == 2 && b.read(REG_SNAP_Z_EXP) == (1u << 16 | 4u), "counter and snapshot");
+  CHECK(b.results.empty(), "no result");
+}
+
 // ----------------------------------------------------------------------------
 // Duplicate results
 // ----------------------------------------------------------------------------
@@ -1061,7 +1081,8 @@ int main() {
       {"refused", test_refused},           {"frames", test_frames},
       {"unexpected", test_unexpected},     {"slip", test_slip},
       {"fifo_credit", test_fifo_credit},   {"in_flight", test_in_flight},
-      {"frame_ready", test_frame_ready},   {"duplicate", test_duplicate},
+      {"frame_ready", test_frame_ready},   {"overrun", test_overrun},
+      {"duplicate", test_duplicate},
       {"reset", test_reset},               {"abort_final", test_abort_final},
       {"abort_presented", test_abort_presented}, {"windows", test_windows},
       {"small", test_small},               {"time_wrap", test_time_wrap},

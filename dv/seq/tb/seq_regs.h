@@ -37,6 +37,7 @@ constexpr uint32_t CNT_RESULTS    = 0x064;
 constexpr uint32_t CNT_ORDER      = 0x068;
 constexpr uint32_t CNT_INVALID    = 0x06C;
 constexpr uint32_t PEAK_FIFO      = 0x070;
+constexpr uint32_t CNT_OVERRUN    = 0x074;
 constexpr uint32_t PROG_ADDR      = 0x080;
 constexpr uint32_t PROG_WDATA_LO  = 0x084;
 constexpr uint32_t PROG_WDATA_HI  = 0x088;
@@ -76,8 +77,9 @@ enum ErrorBit {
   ERR_INVALID     = 7,
   ERR_PROGRAM     = 8,
   ERR_PROGRAM_IRQ = 9,
+  ERR_OVERRUN     = 10,
 };
-constexpr uint32_t ERR_ALL        = 0x3ff;
+constexpr uint32_t ERR_ALL        = 0x7ff;
 
 // Program error causes
 constexpr uint32_t PERR_ILLEGAL   = 1;
@@ -89,13 +91,14 @@ constexpr uint32_t kClosingReads[] = {
     ID,           PARAMS,         CTRL,         STATUS,         ERRORS,         IRQ_ENABLE,    START_PC,
     ROUND_TIMEOUT, PC,            EXPERIMENTS,  PROG_ERROR,     TIME_HI,        CNT_COMMANDS,  CNT_LATE,
     CNT_FEEDBACK, CNT_COND_FALSE, CNT_SLIP,     CNT_UNEXPECTED, CNT_DUPLICATE,  CNT_INCOMPLETE, CNT_ROUNDS,
-    CNT_RESULTS,  CNT_ORDER,      CNT_INVALID,  PEAK_FIFO,      PROG_ADDR,      MAP_ADDR,      SNAP_Z_EXP,
-    SNAP_X_EXP,   TIME_LO};
+    CNT_RESULTS,  CNT_ORDER,      CNT_INVALID,  PEAK_FIFO,      CNT_OVERRUN,    PROG_ADDR,     MAP_ADDR,
+    SNAP_Z_EXP,   SNAP_X_EXP,     TIME_LO};
 
 // Registers that follow their event within six cycles
 constexpr uint32_t kLaggedReads[] = {
     ERRORS,         CNT_COMMANDS,   CNT_LATE,       CNT_FEEDBACK, CNT_COND_FALSE, CNT_SLIP,   CNT_UNEXPECTED,
-    CNT_DUPLICATE,  CNT_INCOMPLETE, CNT_ROUNDS,     CNT_RESULTS,  CNT_ORDER,      CNT_INVALID, PEAK_FIFO};
+    CNT_DUPLICATE,  CNT_INCOMPLETE, CNT_ROUNDS,     CNT_RESULTS,  CNT_ORDER,      CNT_INVALID, PEAK_FIFO,
+    CNT_OVERRUN};
 constexpr int kLaggedCount = sizeof(kLaggedReads) / sizeof(kLaggedReads[0]);
 constexpr int kEventLag    = 6;
 

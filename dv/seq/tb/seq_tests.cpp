@@ -64,7 +64,7 @@ bool is_nonzero(uint32_t value) { return value != 0; }
 void expect_errors(SeqBench& bench, uint32_t set, uint32_t clear) {
   if (bench.stopped()) return;
   uint32_t errors = reg(bench, seqreg::ERRORS);
-  for (int b = 0; b < 10; ++b) {
+  for (int b = 0; b <= seqreg::ERR_OVERRUN; ++b) {
     if (((set >> b) & 1u) && !((errors >> b) & 1u)) bench.fail("ERRORS bit " + std::to_string(b) + " clear, expected set");
     if (((clear >> b) & 1u) && ((errors >> b) & 1u)) bench.fail("ERRORS bit " + std::to_string(b) + " set, expected clear");
   }
@@ -666,6 +666,79 @@ bool test_err_invalid(const Options& options, uint64_t seed) {
   program.add(halt());
   execute(bench, program, 2, 200000);
   expect_count(bench, seqreg::CNT_INVALID, "CNT_INVALID", is_nonzero, "nonzero");
+  return conclude(bench);
+}
+
+// Five experiment ends back to back on both streams with none started. The
+// ready looks at the count before the previous status beat's push, so the
+// fifth beat is taken and its summary meets a full queue on each type.
+bool test_summary_overrun(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "summary_overrun", seed);
+  prepare(bench);
+  constexpr int kEnds = 5;
+  const uint64_t from = bench.now() + 20;
+  constexpr uint32_t kStatus = 1u << 17 | 1u << 18;  // segment 0, valid, last of its experiment
+  constexpr uint32_t kOverrun = 1u << seqreg::ERR_OVERRUN;
+  int sent[2] = {0, 0};
+  int64_t low_from[2] = {-1, -1};
+  bool ready_now[2] = {true, true};
+  bool irq_now = false;
+
+  bench.override_inputs = [&](SeqInputs& in) {
+    if (bench.now() < from) return;
+    in.s_frame_z_tvalid = sent[0] < kEnds;
+    in.s_frame_z_tdata = kStatus;
+    in.s_frame_z_tlast = true;
+    in.s_frame_x_tvalid = sent[1] < kEnds;
+    in.s_frame_x_tdata = kStatus;
+    in.s_frame_x_tlast = true;
+  };
+  bench.monitors.push_back([&](const SeqInputs& in, const SeqOutputs& out, uint64_t t) {
+    if (in.s_frame_z_tvalid && out.s_frame_z_tready) ++sent[0];
+    if (in.s_frame_x_tvalid && out.s_frame_x_tready) ++sent[1];
+    ready_now[0] = out.s_frame_z_tready;
+    ready_now[1] = out.s_frame_x_tready;
+    if (t >= from && !out.s_frame_z_tready && low_from[0] < 0) low_from[0] = static_cast<int64_t>(t);
+    if (t >= from && !out.s_frame_x_tready && low_from[1] < 0) low_from[1] = static_cast<int64_t>(t);
+    irq_now = out.irq;
+  });
+  bench.run_cycles(60);
+
+  // all five taken, ready low from the cycle after the fifth, and it stays low
+  const int64_t want_low = static_cast<int64_t>(from) + kEnds;
+  for (int type : {0, 1}) {
+    const std::string name = type ? "s_frame_x" : "s_frame_z";
+    if (sent[type] != kEnds)
+      bench.fail(name + ": " + std::to_string(sent[type]) + " status beats taken, expected 5");
+    if (low_from[type] != want_low)
+      bench.fail(name + "_tready low from " + std::to_string(low_from[type]) + ", expected " + std::to_string(want_low));
+    if (ready_now[type]) bench.fail(name + "_tready high again with four summaries and nothing to join");
+  }
+  if (!irq_now) bench.fail("irq low with OVERRUN set and enabled");
+  expect_errors(bench, kOverrun, seqreg::ERR_ALL & ~kOverrun);
+  expect_count(bench, seqreg::CNT_OVERRUN, "CNT_OVERRUN", [](uint32_t v) { return v == 2; }, "2, one per type");
+  expect_count(bench, seqreg::CNT_RESULTS, "CNT_RESULTS", is_zero, "0");
+  if (!bench.stopped() && reg(bench, seqreg::SNAP_Z_EXP) != (1u << 16 | (kEnds - 1)))
+    bench.fail("SNAP_Z_EXP does not hold experiment 4, the fifth end");
+
+  // the bit clears and irq falls; the counter keeps its count
+  bench.write(seqreg::ERRORS, kOverrun);
+  bench.run_apb();
+  bench.run_cycles(10);
+  if (irq_now) bench.fail("irq high after OVERRUN was cleared");
+  expect_errors(bench, 0, seqreg::ERR_ALL);
+  expect_count(bench, seqreg::CNT_OVERRUN, "CNT_OVERRUN", [](uint32_t v) { return v == 2; }, "2 after the ERRORS write");
+
+  // A reset empties the queues, and an experiment then runs normally.
+  bench.override_inputs = nullptr;
+  bench.monitors.clear();
+  prepare(bench);
+  plan(bench, 0, 0, 3, 0.005, 0.005);
+  Program program;
+  program.experiment(0, 0, 3, 100, kPeriod);
+  program.add(halt());
+  execute(bench, program, 1, 60000);
+  expect_count(bench, seqreg::CNT_OVERRUN, "CNT_OVERRUN", is_zero, "0 after the reset");
   return conclude(bench);
 }
 
@@ -2303,6 +2376,7 @@ void register_tests() {
   add("err_incomplete", test_err_incomplete);
   add("err_order", test_err_order);
   add("err_invalid", test_err_invalid);
+  add("summary_overrun", test_summary_overrun);
   add("timeout_floor", test_timeout_floor);
   add("frame_words", test_frame_words);
   add("branch_unknown", test_branch_unknown);
