@@ -148,7 +148,6 @@ module cq_formal_collect #(
       .queue_rd_value (queue_rd_value),
       .queue_rd_rtag  (queue_rd_rtag),
       .form_valid     (form_valid),
-      .form_ready     (1'b1),
       .form_kind      (form_kind),
       .form_discarded (form_discarded),
       .form_first     (form_first),

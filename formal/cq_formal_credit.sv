@@ -74,7 +74,6 @@ module cq_formal_credit #(
   // Units under proof
   // ==========================================================================
 
-  wire                    form_ready;
   wire                    round_valid;
   wire [     ROUND_W-1:0] round_x;
   wire [     ROUND_W-1:0] round_z;
@@ -97,7 +96,6 @@ module cq_formal_credit #(
       .clk            (clk),
       .rst_n          (rst_n),
       .form_valid     (form_valid),
-      .form_ready     (form_ready),
       .form_kind      (form_kind),
       .form_discarded (form_discarded),
       .form_first     (form_first),
@@ -316,7 +314,6 @@ module cq_formal_credit #(
   always @(posedge clk) begin
     if (rst_n) begin
       // one round into both FIFOs or one skip for every entry
-      assert (form_ready);
       assert (round_valid == form_write_q);
       assert (round_skip == form_skip_q);
 

@@ -53,7 +53,6 @@ module cq_seq_collect #(
     output wire [                              3:0] queue_rd_rtag,
     // formation entries
     output wire                                     form_valid,
-    input  wire                                     form_ready,
     output wire [                              1:0] form_kind,
     output wire                                     form_discarded,
     output wire                                     form_first,
@@ -505,8 +504,6 @@ module cq_seq_collect #(
   wire                 head_done;
   wire                 head_ready;
   wire                 close_here;
-  wire                 stall;
-  wire                 pick_close;
   wire                 pick_slot;
 
   assign head_slot = head_tag_reg[SLOT_W-1:0];
@@ -516,9 +513,7 @@ module cq_seq_collect #(
       (head_done | slot_expired_old_reg[head_slot] | slot_discard_reg[head_slot]);
   assign close_here = close_pending_reg && head_tag_reg == close_tag_reg;
 
-  assign stall = form_valid_reg & ~form_ready;
-  assign pick_close = ~stall & close_here;
-  assign pick_slot = ~stall & ~close_here & head_ready;
+  assign pick_slot = ~close_here & head_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -532,7 +527,7 @@ module cq_seq_collect #(
       if (close_valid) begin
         close_pending_reg <= 1'b1;
         close_tag_reg     <= alloc_valid ? alloc_tag + 1'b1 : next_tag_reg;
-      end else if (pick_close) begin
+      end else if (close_here) begin
         close_pending_reg <= 1'b0;
       end
     end
@@ -550,8 +545,8 @@ module cq_seq_collect #(
   // ==========================================================================
   // Formation entry
   // ==========================================================================
-  // The entry registers follow the head slot in every cycle that is not
-  // stalled, and form_valid says when they hold a picked entry.
+  // The entry registers follow the head slot in every cycle, and form_valid
+  // says when they hold a picked entry. The former takes every entry.
 
   reg  [              1:0] form_kind_reg;
   reg                      form_discarded_reg;
@@ -576,38 +571,36 @@ module cq_seq_collect #(
     if (!rst_n) begin
       form_valid_reg      <= 1'b0;
       form_slot_entry_reg <= 1'b0;
-    end else if (!stall) begin
-      form_valid_reg      <= pick_close | pick_slot;
+    end else begin
+      form_valid_reg      <= close_here | pick_slot;
       form_slot_entry_reg <= pick_slot;
     end
   end
 
   always @(posedge clk) begin
-    if (!stall) begin
-      form_slot_reg <= head_slot;
-      if (close_here) begin
-        form_kind_reg       <= FORM_CLOSE;
-        form_discarded_reg  <= 1'b0;
-        form_first_reg      <= close_first_reg;
-        form_basis_reg      <= close_basis_reg;
-        form_mode_reg       <= close_mode_reg;
-        form_timing_reg     <= 1'b0;
-        form_incomplete_reg <= 1'b0;
-        form_exp_reg        <= close_exp_reg;
-        form_value_reg      <= {SEQ_SLOT_BITS{1'b0}};
-        form_arrived_reg    <= {SEQ_SLOT_BITS{1'b0}};
-      end else begin
-        form_kind_reg       <= slot_final_reg[head_slot] ? FORM_FINAL : FORM_SYNDROME;
-        form_discarded_reg  <= slot_discard_reg[head_slot];
-        form_first_reg      <= slot_first_reg[head_slot];
-        form_basis_reg      <= slot_basis_reg[head_slot];
-        form_mode_reg       <= slot_mode_reg[head_slot];
-        form_timing_reg     <= slot_slip_reg[head_slot] | slot_late_reg[head_slot];
-        form_incomplete_reg <= ~slot_discard_reg[head_slot] & ~head_done;
-        form_exp_reg        <= slot_exp_reg[head_slot];
-        form_value_reg      <= head_value;
-        form_arrived_reg    <= head_arrived;
-      end
+    form_slot_reg <= head_slot;
+    if (close_here) begin
+      form_kind_reg       <= FORM_CLOSE;
+      form_discarded_reg  <= 1'b0;
+      form_first_reg      <= close_first_reg;
+      form_basis_reg      <= close_basis_reg;
+      form_mode_reg       <= close_mode_reg;
+      form_timing_reg     <= 1'b0;
+      form_incomplete_reg <= 1'b0;
+      form_exp_reg        <= close_exp_reg;
+      form_value_reg      <= {SEQ_SLOT_BITS{1'b0}};
+      form_arrived_reg    <= {SEQ_SLOT_BITS{1'b0}};
+    end else begin
+      form_kind_reg       <= slot_final_reg[head_slot] ? FORM_FINAL : FORM_SYNDROME;
+      form_discarded_reg  <= slot_discard_reg[head_slot];
+      form_first_reg      <= slot_first_reg[head_slot];
+      form_basis_reg      <= slot_basis_reg[head_slot];
+      form_mode_reg       <= slot_mode_reg[head_slot];
+      form_timing_reg     <= slot_slip_reg[head_slot] | slot_late_reg[head_slot];
+      form_incomplete_reg <= ~slot_discard_reg[head_slot] & ~head_done;
+      form_exp_reg        <= slot_exp_reg[head_slot];
+      form_value_reg      <= head_value;
+      form_arrived_reg    <= head_arrived;
     end
   end
 
@@ -645,8 +638,7 @@ module cq_seq_collect #(
       assign alloc_hit[slot] = alloc_valid && alloc_tag[SLOT_W-1:0] == slot;
       assign collect_hit[slot] = s2_open && s2_slot_reg == slot;
       assign done_now[slot] = collect_hit[slot] & s2_complete;
-      assign handover_hit[slot] = form_valid_reg && form_ready && form_slot_entry_reg &&
-          form_slot_reg == slot;
+      assign handover_hit[slot] = form_valid_reg && form_slot_entry_reg && form_slot_reg == slot;
     end
   endgenerate
 

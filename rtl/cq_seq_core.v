@@ -398,7 +398,9 @@ module cq_seq_core #(
   // ==========================================================================
 
   // Fetch runs two cycles ahead of execute. A stall disables the RAM, whose
-  // read data then holds the next word.
+  // read data then holds the next word. The fetch stage refills in every
+  // load_ir cycle, so an executing instruction always has a fetched word
+  // behind it, and only stop and redirect empty the two stages.
   assign ex_free  = ~ex_valid_reg | fire;
   assign load_ir  = fetch_valid_reg & ex_free & ~redirect & ~stop;
   assign fetch_go = running_reg & ~stop & ~redirect & (~fetch_valid_reg | load_ir);
@@ -421,8 +423,6 @@ module cq_seq_core #(
       fetch_pc_reg    <= fetch_pc_reg + 1'b1;
       fetch_valid_reg <= 1'b1;
       fetch_addr_reg  <= fetch_pc_reg;
-    end else if (load_ir) begin
-      fetch_valid_reg <= 1'b0;
     end
   end
 
@@ -437,8 +437,6 @@ module cq_seq_core #(
       ex_valid_reg <= 1'b1;
       ex_pc_reg    <= fetch_addr_reg;
       kind_reg     <= fetch_kind;
-    end else if (fire) begin
-      ex_valid_reg <= 1'b0;
     end
   end
 

@@ -9,7 +9,6 @@ module cq_seq_syndrome #(
     input  wire                         rst_n,
     // entries from the collector
     input  wire                         form_valid,
-    output wire                         form_ready,
     input  wire [                  1:0] form_kind,
     input  wire                         form_discarded,
     input  wire                         form_first,
@@ -289,8 +288,6 @@ module cq_seq_syndrome #(
   // ==========================================================================
   // Outputs
   // ==========================================================================
-
-  assign form_ready    = 1'b1;
 
   assign round_valid   = round_valid_reg;
   assign round_x       = round_x_reg;

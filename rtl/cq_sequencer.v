@@ -136,7 +136,6 @@ module cq_sequencer #(
 
   // formation entries
   wire                       form_valid;
-  wire                       form_ready;
   wire [                1:0] form_kind;
   wire                       form_discarded;
   wire                       form_first;
@@ -413,7 +412,6 @@ module cq_sequencer #(
       .queue_rd_value (queue_rd_value),
       .queue_rd_rtag  (queue_rd_rtag),
       .form_valid     (form_valid),
-      .form_ready     (form_ready),
       .form_kind      (form_kind),
       .form_discarded (form_discarded),
       .form_first     (form_first),
@@ -437,7 +435,6 @@ module cq_sequencer #(
       .clk            (clk),
       .rst_n          (rst_n),
       .form_valid     (form_valid),
-      .form_ready     (form_ready),
       .form_kind      (form_kind),
       .form_discarded (form_discarded),
       .form_first     (form_first),

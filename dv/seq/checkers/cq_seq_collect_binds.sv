@@ -20,7 +20,6 @@ bind cq_seq_collect cq_seq_collect_checker #(
     .abort          (abort),
     .close_valid    (close_valid),
     .form_valid     (form_valid),
-    .form_ready     (form_ready),
     .form_kind      (form_kind),
     .form_discarded (form_discarded),
     .form_incomplete(form_incomplete),

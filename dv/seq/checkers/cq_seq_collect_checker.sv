@@ -24,7 +24,6 @@ module cq_seq_collect_checker #(
     input logic                                         close_valid,
     // formation entries
     input logic                                         form_valid,
-    input logic                                         form_ready,
     input logic [                                  1:0] form_kind,
     input logic                                         form_discarded,
     input logic                                         form_incomplete,
@@ -72,7 +71,7 @@ module cq_seq_collect_checker #(
   logic [SEQ_TAG_W-1:0] last_alloc_tag;
   logic [SEQ_TAG_W-1:0] close_count;
 
-  assign handover      = form_valid & form_ready;
+  assign handover      = form_valid;
   assign slot_handover = handover & form_slot_entry;
 
   always_ff @(posedge clk) begin
@@ -164,18 +163,6 @@ module cq_seq_collect_checker #(
   // ==========================================================================
   // Formation entries
   // ==========================================================================
-
-  a_former_ready :
-  assert property (form_valid |-> form_ready)
-  else $error("former not ready");
-
-  a_form_hold :
-  assert property (form_valid && !form_ready |=> form_valid && $stable(
-      form_kind
-  ) && $stable(
-      form_arrived
-  ))
-  else $error("formation entry changed before its handover");
 
   a_form_kind :
   assert property (form_valid |-> form_kind != 2'd3)

@@ -38,6 +38,8 @@ bind cq_seq_core cq_seq_core_checker #(
     .ev_slip         (ev_slip),
     .ev_program_error(ev_program_error),
     .running_reg     (running_reg),
+    .fetch_valid_reg (fetch_valid_reg),
+    .ex_valid_reg    (ex_valid_reg),
     .fire            (fire),
     .redirect        (redirect),
     .hold_query      (hold_query),

@@ -46,6 +46,8 @@ module cq_seq_core_checker #(
     input logic                             ev_program_error,
     // internal state
     input logic                             running_reg,
+    input logic                             fetch_valid_reg,
+    input logic                             ex_valid_reg,
     input logic                             fire,
     input logic                             redirect,
     input logic                             hold_query,
@@ -141,6 +143,14 @@ module cq_seq_core_checker #(
 
   a_error_halted :
   assert property (@(posedge clk) disable iff (!rst_n) error_halt |-> !running);
+
+  // the two stages fill and empty together, which leaves the core without a
+  // load_ir arm in fetch and a fire arm in execute
+  a_fetch_running :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid_reg |-> running_reg);
+
+  a_execute_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n) ex_valid_reg |-> fetch_valid_reg);
 
   // a jump refetches, so the next instruction is in E + 3
   a_redirect_gap :

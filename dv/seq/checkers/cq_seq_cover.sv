@@ -209,7 +209,6 @@ module cq_seq_cover_top (
     input logic        close_valid,
     input logic        close_first,
     input logic        form_valid,
-    input logic        form_ready,
     input logic [ 1:0] form_kind,
     input logic        form_discarded,
     input logic        form_basis,
@@ -245,7 +244,7 @@ module cq_seq_cover_top (
   // Port events
   // ==========================================================================
   logic formed, result_taken, apb_refused, beat_taken;
-  assign formed       = rst_n && form_valid && form_ready;
+  assign formed       = rst_n && form_valid;
   assign result_taken = rst_n && m_result_tvalid && m_result_tready;
   assign apb_refused  = rst_n && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pslverr && s_apb_pwrite;
   assign beat_taken   = rst_n && s_meas_tvalid && s_meas_tready;

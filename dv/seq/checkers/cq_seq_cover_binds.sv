@@ -65,7 +65,6 @@ bind cq_sequencer cq_seq_cover_top u_cover_top (
     .close_valid     (close_valid),
     .close_first     (close_first),
     .form_valid      (form_valid),
-    .form_ready      (form_ready),
     .form_kind       (form_kind),
     .form_discarded  (form_discarded),
     .form_basis      (form_basis),

@@ -8,7 +8,6 @@ bind cq_seq_syndrome cq_seq_syndrome_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .form_valid(form_valid),
-    .form_ready(form_ready),
     .form_kind(form_kind),
     .form_discarded(form_discarded),
     .form_first(form_first),

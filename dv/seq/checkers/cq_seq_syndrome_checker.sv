@@ -9,7 +9,6 @@ module cq_seq_syndrome_checker #(
     input logic                         rst_n,
     // entries from the collector
     input logic                         form_valid,
-    input logic                         form_ready,
     input logic [                  1:0] form_kind,
     input logic                         form_discarded,
     input logic                         form_first,
@@ -69,11 +68,8 @@ module cq_seq_syndrome_checker #(
   assign written_close = entry_q && (kind_q == FORM_CLOSE || (kind_q == FORM_FINAL && discarded_q));
 
   // ==========================================================================
-  // Handshake and beat shape
+  // Beat shape
   // ==========================================================================
-
-  a_always_ready :
-  assert property (form_valid |-> form_ready);
 
   a_kind_legal :
   assert property (form_valid |-> form_kind != 2'd3);
