@@ -3,8 +3,9 @@
 // ============================================================================
 
 module cq_seq_core #(
-    parameter integer        D          = 17,
-    parameter         [47:0] TIME_RESET = 48'd0
+    parameter integer        D           = 17,
+    parameter         [47:0] TIME_RESET  = 48'd0,
+    parameter integer        QUEUE_DEPTH = 64
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -83,7 +84,6 @@ module cq_seq_core #(
   localparam integer             OPEN_W        = 3;
   localparam integer             DEPTH_W       = 2;
 
-  localparam [OCC_W-1:0]         QUEUE_DEPTH   = 7'd64;
   localparam [FIFO_COUNT_W-1:0]  RESERVE_LIMIT = 7'd62;
   localparam [FIFO_COUNT_W-1:0]  START_LIMIT   = 7'd63;
   localparam [OPEN_W-1:0]        MAX_OPEN      = 3'd4;
@@ -336,7 +336,7 @@ module cq_seq_core #(
 
   // the push of the previous instruction is not yet in the count
   assign queue_occupancy = queue_count + {{(OCC_W - 1) {1'b0}}, push_valid_reg};
-  assign queue_full = queue_occupancy >= QUEUE_DEPTH;
+  assign queue_full = queue_occupancy >= QUEUE_DEPTH[OCC_W-1:0];
 
   assign slot_free = ~slot_busy[tag_reg[SEQ_RSLOT_W-1:0]];
   assign fifo_room = (reserved_x_reg <= RESERVE_LIMIT) & (reserved_z_reg <= RESERVE_LIMIT);

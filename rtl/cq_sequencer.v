@@ -60,6 +60,9 @@ module cq_sequencer #(
   `include "cq_seq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // The core's stall and the timed queue share one depth.
+  localparam integer QUEUE_DEPTH = 64;
+
   // ==========================================================================
   // Interconnect
   // ==========================================================================
@@ -271,8 +274,9 @@ module cq_sequencer #(
   // Program core
   // ==========================================================================
   cq_seq_core #(
-      .D         (D),
-      .TIME_RESET(TIME_RESET)
+      .D          (D),
+      .TIME_RESET (TIME_RESET),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_core (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -337,8 +341,9 @@ module cq_sequencer #(
   // Timed queue
   // ==========================================================================
   cq_seq_timed_queue #(
-      .D         (D),
-      .TIME_RESET(TIME_RESET)
+      .D          (D),
+      .TIME_RESET (TIME_RESET),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk             (clk),
       .rst_n           (rst_n),
