@@ -162,7 +162,7 @@ Offset Name             Type  Reset        Fields
                                            occupancy, [30:24] FIFO Z
                                            occupancy
 0x010  ERRORS           W1C   0            sticky error bits (section 5.4)
-0x014  IRQ_ENABLE       RW    0            [9:0] one enable per ERRORS bit
+0x014  IRQ_ENABLE       RW    0            [10:0] one enable per ERRORS bit
 0x018  START_PC         RW    0            [9:0] first instruction of a run
 0x01C  ROUND_TIMEOUT    RW    1000         [15:0] cycles from trigger
                                            acceptance to a round's deadline;
@@ -197,6 +197,8 @@ Offset Name             Type  Reset        Fields
 0x06C  CNT_INVALID      RO    0            invalid segments, both types
 0x070  PEAK_FIFO        RO    0            [6:0] largest FIFO X occupancy,
                                            [14:8] largest FIFO Z occupancy
+0x074  CNT_OVERRUN      RO    0            summaries dropped on a full
+                                           summary queue, both types
 0x080  PROG_ADDR        RW    0            [9:0] program RAM address
 0x084  PROG_WDATA_LO    RW    0            instruction bits 31:0 to write
 0x088  PROG_WDATA_HI    RW    0            instruction bits 63:32; a write
@@ -314,6 +316,10 @@ Bit Name           Set by
 7   INVALID        an invalid segment from either decoder
 8   PROGRAM        a program error
 9   PROGRAM_IRQ    an IRQ instruction
+10  OVERRUN        a summary dropped on a full summary queue, which only
+                   a decoder that ends more experiments than were
+                   started can cause (Sequencer Specification, section
+                   7.2)
 === ============== ===================================================
 
 6 Results

@@ -426,6 +426,19 @@ parity, order error, invalid) into the type's queue of four. A type's
 ``s_frame_tready`` is low in a cycle when its queue held four summaries at
 the start of the cycle.
 
+The START stall keeps at most four experiments started and not joined, so a
+decoder that ends only started experiments never finds its queue full. A
+decoder that ends more experiments than were started (an experiment ended
+twice, say) can push a summary in a cycle in which the queue holds four and
+no result is joined, because the ready of its status beat's cycle did not
+count the previous beat's summary. That summary is dropped and the queue
+keeps four. The drop sets ERRORS OVERRUN and counts in CNT_OVERRUN in
+``t + 1`` for a status beat accepted in ``t``, one per type. The status beat
+still takes effect on the frame, the snapshot and the segment counts of
+section 7.1. The results that follow join the summaries left in the queue,
+so they do not match their experiments until the queues hold one summary
+per started experiment again, or until reset.
+
 The result of experiment ``e`` is joined in the first cycle ``J`` in which
 the raw-logical queue and both summary queues hold an entry for ``e``, and
 the result FIFO held fewer than four results at the start of ``J``. An
@@ -493,6 +506,8 @@ deadline with missing results          round formed with fill values, counted
                                        incomplete, readout flag
 segment out of order                   order error, result invalid
 invalid segment                        result invalid
+summary pushed into a full queue       summary dropped, counted overrun
+(section 7.2)
 illegal instruction, loop error, END   core halts, program error, experiment
 without final MEAS                     closed as aborted
 APB write to the program RAM while     ``pslverr``, nothing changes
@@ -557,10 +572,11 @@ register takes a late address.
 9.4 Collector to former
 -----------------------
 
-``form_valid`` and ``form_ready`` hand over one entry per cycle, with its
-kind (syndrome, final, close), discarded flag, first flag, basis, mode,
-timing and incomplete flags, experiment number, the D² value bits and the
-D² arrival bits. The former is always ready.
+``form_valid`` hands over one entry per cycle, with its kind (syndrome,
+final, close), discarded flag, first flag, basis, mode, timing and
+incomplete flags, experiment number, the D² value bits and the D² arrival
+bits. The former takes every entry in the cycle it is presented, so the
+handover has no ready.
 
 9.5 Former to FIFOs and tracker
 -------------------------------

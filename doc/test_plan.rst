@@ -453,6 +453,13 @@ round, and checks every port against the model.
    * - ``err_order``, ``err_invalid``
      - a segment index off by five, and invalid segments, in each type
      - CNT_ORDER, CNT_INVALID, order and invalid flags of the result
+   * - ``summary_overrun``
+     - five experiment ends back to back on both frame streams with no
+       experiment started, then a reset and a three-round experiment
+     - ``s_frame_*_tready`` low from the cycle after the fifth end and
+       held low, CNT_OVERRUN 2, ERRORS OVERRUN alone and ``irq``, the
+       snapshot of the fifth end, no result; after the ERRORS write
+       ``irq`` low; after the reset a normal result
    * - ``frame_words``
      - segments of six and of no data words, and one of twelve
      - short segments not flagged, the long one an order error, snapshots
@@ -747,12 +754,14 @@ table with the tests and system cases that hit them.
        ``c_seq_close_entry``, ``c_seq_close_no_meas``,
        ``c_seq_flush_keeps_held``, ``c_seq_flush_discards``
    * - Segment order and invalid segments of each type, a full summary
-       queue, each result flag, a held result
-     - ``err_order``, ``err_invalid``, ``frame_words``, ``result_stall``,
-       ``err_incomplete``, ``abort``; system ``result_hold``
+       queue and a summary dropped on it, each result flag, a held result
+     - ``err_order``, ``err_invalid``, ``frame_words``, ``summary_overrun``,
+       ``result_stall``, ``err_incomplete``, ``abort``; system
+       ``result_hold``
      - ``c_seq_order_z``, ``c_seq_order_x``, ``c_seq_invalid_z``,
        ``c_seq_invalid_x``,
        ``c_seq_summary_full_z``, ``c_seq_summary_full_x``,
+       ``c_seq_summary_drop_z``, ``c_seq_summary_drop_x``,
        ``c_seq_result_held``, ``c_seq_result_valid``,
        ``c_seq_result_invalid``, ``c_seq_result_aborted``,
        ``c_seq_result_timing``, ``c_seq_result_readout``,

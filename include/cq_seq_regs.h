@@ -35,6 +35,7 @@
 #define CQS_REG_CNT_ORDER         0x068u
 #define CQS_REG_CNT_INVALID       0x06Cu
 #define CQS_REG_PEAK_FIFO         0x070u
+#define CQS_REG_CNT_OVERRUN       0x074u
 #define CQS_REG_PROG_ADDR         0x080u
 #define CQS_REG_PROG_WDATA_LO     0x084u
 #define CQS_REG_PROG_WDATA_HI     0x088u
@@ -115,7 +116,8 @@
 #define CQS_ERR_INVALID           0x080u
 #define CQS_ERR_PROGRAM           0x100u
 #define CQS_ERR_PROGRAM_IRQ       0x200u
-#define CQS_ERR_ALL_MASK          0x3FFu
+#define CQS_ERR_OVERRUN           0x400u
+#define CQS_ERR_ALL_MASK          0x7FFu
 
 /* --------------------------------------------------------------------------
  * Instruction word
