@@ -907,7 +907,7 @@ bool test_pslverr(const Options& options, uint64_t seed) {
   bench.write(seqreg::MAP_WDATA2, 0xabcdef, 1);
   bench.read(seqreg::MAP_ADDR, nullptr, 0);
   // Unmapped addresses, reads and writes
-  const uint32_t unmapped[] = {0x038, 0x03C, 0x074, 0x078, 0x07C, 0x094, 0x09C, 0x0BC, 0x0FC,
+  const uint32_t unmapped[] = {0x038, 0x03C, 0x078, 0x07C, 0x094, 0x098, 0x09C, 0x0BC, 0x0FC,
                                0x12C, 0x13C, 0x16C, 0x200, 0x7FC, 0xFFC};
   for (uint32_t addr : unmapped) {
     bench.read(addr, nullptr, 1);

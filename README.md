@@ -320,10 +320,7 @@ or a step not yet built.
   `make mutants` runs that proof for the row.
 - One cover point of the decoder's test plan is not hit, with its reason
   in `dv/coverage/cover_reasons.tsv`: the internal-error reason, which
-  cannot be caused from the ports. Two of the sequencer's are not hit: a
-  frame beat waiting on a full summary queue of either type, which the
-  START stall rules out for a decoder that sends only frames of started
-  experiments.
+  cannot be caused from the ports.
 - The module headers give their derived widths as header parameters,
   because Verilog-2005 has no local parameter there. They repeat the
   formulas of `rtl/cq_defs.vh` under other names, and some headers use
@@ -351,9 +348,14 @@ or a step not yet built.
 - The summary queues hold four entries, and a START waits while four
   experiments are unjoined. `s_frame_*_tready` looks at the count at the
   start of a cycle and the summary is pushed a cycle after its status beat,
-  so a decoder that ends an experiment twice could push a fifth summary,
-  which would be lost. A `cq_decoder` never does that. Found by reading,
-  not by a test.
+  so a decoder that ends more experiments than were started (one experiment
+  ended twice, say) can push a fifth summary. That summary is dropped,
+  ERRORS OVERRUN is set and CNT_OVERRUN counts it (Sequencer Specification,
+  section 7.2, and the test `summary_overrun` of `dv/seq`). The results
+  that follow carry the summaries left in the queue, which belong to other
+  experiments, until the queues again hold one summary per started
+  experiment or the block is reset. A `cq_decoder` never ends an
+  experiment twice.
 - An ERRORS write-1-to-clear takes effect when the events of its write
   cycle reach the register block, so UNEXPECTED, DUPLICATE and `irq` can
   read back set for up to four cycles after the write (Sequencer Interface
