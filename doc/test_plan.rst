@@ -455,9 +455,10 @@ round, and checks every port against the model.
      - CNT_ORDER, CNT_INVALID, order and invalid flags of the result
    * - ``summary_overrun``
      - five experiment ends back to back on both frame streams with no
-       experiment started, then a reset and a three-round experiment
+       experiment started and a sixth that waits, then a reset and a
+       three-round experiment
      - ``s_frame_*_tready`` low from the cycle after the fifth end and
-       held low, CNT_OVERRUN 2, ERRORS OVERRUN alone and ``irq``, the
+       held low, the sixth end not taken, CNT_OVERRUN 2, ERRORS OVERRUN alone and ``irq``, the
        snapshot of the fifth end, no result; after the ERRORS write
        ``irq`` low; after the reset a normal result
    * - ``frame_words``

@@ -671,7 +671,8 @@ bool test_err_invalid(const Options& options, uint64_t seed) {
 
 // Five experiment ends back to back on both streams with none started. The
 // ready looks at the count before the previous status beat's push, so the
-// fifth beat is taken and its summary meets a full queue on each type.
+// fifth beat is taken and its summary meets a full queue on each type. A
+// sixth end then waits on the full queue until the reset.
 bool test_summary_overrun(const Options& options, uint64_t seed) {
   SeqBench bench(options, "summary_overrun", seed);
   prepare(bench);
@@ -686,10 +687,10 @@ bool test_summary_overrun(const Options& options, uint64_t seed) {
 
   bench.override_inputs = [&](SeqInputs& in) {
     if (bench.now() < from) return;
-    in.s_frame_z_tvalid = sent[0] < kEnds;
+    in.s_frame_z_tvalid = sent[0] <= kEnds;
     in.s_frame_z_tdata = kStatus;
     in.s_frame_z_tlast = true;
-    in.s_frame_x_tvalid = sent[1] < kEnds;
+    in.s_frame_x_tvalid = sent[1] <= kEnds;
     in.s_frame_x_tdata = kStatus;
     in.s_frame_x_tlast = true;
   };
@@ -704,7 +705,7 @@ bool test_summary_overrun(const Options& options, uint64_t seed) {
   });
   bench.run_cycles(60);
 
-  // all five taken, ready low from the cycle after the fifth, and it stays low
+  // five taken, ready low from the cycle after the fifth, and the sixth waits
   const int64_t want_low = static_cast<int64_t>(from) + kEnds;
   for (int type : {0, 1}) {
     const std::string name = type ? "s_frame_x" : "s_frame_z";
