@@ -232,7 +232,7 @@ measured it.
 | Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on; all 62 tests of `dv/seq` pass on the netlist | `make gate`, `make gate-seq-smoke SEQ_GATE_TEST=all` |
 | Formal proofs at D = 3 | timed queue at depth 4, unbounded: every command released or dropped once in push order, a drop only of a conditional command, never before its timestamp by the wrapped time order, a flush keeps only the presented command, and the count matches; frame tracker, unbounded: results in experiment order, each with its own experiment's summaries, the summary, raw-logical and result queues within four, and no summary dropped while each decoder ends only started experiments; round slots, bounded at 16 cycles: slots handed over in tag order, once per allocation, holding results only from beats of their own tag; round credit with the former and both round FIFOs at depth 4, unbounded: at most the FIFO depth reserved, every reserved round owed, in the former or in a FIFO, one round or skip per entry, no write into a full FIFO, and words in write order; each passes through both Yosys front ends | `make formal` |
 | 90% line and branch coverage | 100.0% of 1,017 lines and 100.0% of 354 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` (9 lines excluded by 6 rows), from the sequencer's testbench and the system cases, and 94 of the then 96 sequencer cover points hit, measured before the summary overrun and the removal of the dead fetch and stall logic; not rerun on the current RTL, which has 2 exclusion rows and 98 cover points (see the known issues) | `make coverage` |
-| Tests | the sequencer's testbench: 200 runs pass, 0 known failures (66 tests at `D = 17`, 67 at `D = 3` and 67 across the time wrap), among them `clear_race`, `time_wrap`, `start_stall` (ten experiments with `m_result_tready` low), `closing_room`, `summary_overrun` (a fifth summary dropped and counted on each type), and `sq02` and `sq05` for the abort alignments of the design review; the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit, measured before the summary overrun and not yet rerun on the current RTL | `make test` (`make -C dv/seq test`, with `pslverr` and `summary_overrun` from a rerun of its three builds after their last edit; `make -C dv/system test`) |
+| Tests | the sequencer's testbench: 200 runs pass, 0 known failures (66 tests at `D = 17`, 67 at `D = 3` and 67 across the time wrap), among them `clear_race`, `time_wrap`, `start_stall` (ten experiments with `m_result_tready` low), `closing_room`, `summary_overrun` (a fifth summary dropped and counted on each type), and `sq02` and `sq05` for the abort alignments of the design review; the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` (`make -C dv/seq test`, with `pslverr` and `summary_overrun` from a rerun of its three builds after their last edit; `make -C dv/system test`) |
 
 The layout figures of `make pnr BLOCK=sequencer` are given in the next
 table, in the units of the decoder's table. Every net is routed, the router
@@ -384,8 +384,8 @@ or a step not yet built.
   (ERRORS bit 10, CNT_OVERRUN) was added and the unreachable fetch arms
   and collector stall path were removed. None of `make mutants
   MUTANT_BLOCK=sequencer`, `make coverage`, `make synth-seq`,
-  `make pnr BLOCK=sequencer`, `make gate` and the system cases of
-  `make -C dv/system test` has been run on the current RTL. The rows of `dv/mutants/mutants.tsv` follow their moved lines, the
+  `make pnr BLOCK=sequencer` and `make gate` has been run on the current
+  RTL. The rows of `dv/mutants/mutants.tsv` follow their moved lines, the
   four exclusions of the removed lines are gone, and the cover points
   `c_seq_summary_full_*` and `c_seq_summary_drop_*`, which the test
   `summary_overrun` is written to reach, have no measured hits.
