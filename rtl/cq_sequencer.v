@@ -60,6 +60,9 @@ module cq_sequencer #(
   `include "cq_seq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // The core's stall and the timed queue share one depth.
+  localparam integer QUEUE_DEPTH = 64;
+
   // ==========================================================================
   // Interconnect
   // ==========================================================================
@@ -136,7 +139,6 @@ module cq_sequencer #(
 
   // formation entries
   wire                       form_valid;
-  wire                       form_ready;
   wire [                1:0] form_kind;
   wire                       form_discarded;
   wire                       form_first;
@@ -197,6 +199,7 @@ module cq_sequencer #(
   wire                       ev_result;
   wire [                1:0] ev_order;
   wire [                1:0] ev_invalid;
+  wire [                1:0] ev_summary_drop;
   wire                       ev_program_error;
   wire                       ev_program_irq;
 
@@ -261,6 +264,7 @@ module cq_sequencer #(
       .ev_result       (ev_result),
       .ev_order        (ev_order),
       .ev_invalid      (ev_invalid),
+      .ev_summary_drop (ev_summary_drop),
       .ev_program_error(ev_program_error),
       .ev_program_irq  (ev_program_irq),
       .irq             (irq)
@@ -270,8 +274,9 @@ module cq_sequencer #(
   // Program core
   // ==========================================================================
   cq_seq_core #(
-      .D         (D),
-      .TIME_RESET(TIME_RESET)
+      .D          (D),
+      .TIME_RESET (TIME_RESET),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_core (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -336,8 +341,9 @@ module cq_sequencer #(
   // Timed queue
   // ==========================================================================
   cq_seq_timed_queue #(
-      .D         (D),
-      .TIME_RESET(TIME_RESET)
+      .D          (D),
+      .TIME_RESET (TIME_RESET),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -411,7 +417,6 @@ module cq_sequencer #(
       .queue_rd_value (queue_rd_value),
       .queue_rd_rtag  (queue_rd_rtag),
       .form_valid     (form_valid),
-      .form_ready     (form_ready),
       .form_kind      (form_kind),
       .form_discarded (form_discarded),
       .form_first     (form_first),
@@ -435,7 +440,6 @@ module cq_sequencer #(
       .clk            (clk),
       .rst_n          (rst_n),
       .form_valid     (form_valid),
-      .form_ready     (form_ready),
       .form_kind      (form_kind),
       .form_discarded (form_discarded),
       .form_first     (form_first),
@@ -541,7 +545,8 @@ module cq_sequencer #(
       .snap_rdata      (snap_rdata),
       .ev_result       (ev_result),
       .ev_order        (ev_order),
-      .ev_invalid      (ev_invalid)
+      .ev_invalid      (ev_invalid),
+      .ev_summary_drop (ev_summary_drop)
   );
 
 endmodule

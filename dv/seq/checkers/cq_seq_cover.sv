@@ -203,12 +203,12 @@ module cq_seq_cover_top (
     input logic        ev_incomplete,
     input logic [ 1:0] ev_order,
     input logic [ 1:0] ev_invalid,
+    input logic [ 1:0] ev_summary_drop,
     input logic        alloc_valid,
     input logic        alloc_slip,
     input logic        close_valid,
     input logic        close_first,
     input logic        form_valid,
-    input logic        form_ready,
     input logic [ 1:0] form_kind,
     input logic        form_discarded,
     input logic        form_basis,
@@ -244,7 +244,7 @@ module cq_seq_cover_top (
   // Port events
   // ==========================================================================
   logic formed, result_taken, apb_refused, beat_taken;
-  assign formed       = rst_n && form_valid && form_ready;
+  assign formed       = rst_n && form_valid;
   assign result_taken = rst_n && m_result_tvalid && m_result_tready;
   assign apb_refused  = rst_n && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pslverr && s_apb_pwrite;
   assign beat_taken   = rst_n && s_meas_tvalid && s_meas_tready;
@@ -292,6 +292,8 @@ module cq_seq_cover_top (
   c_seq_invalid_x : cover property (rst_n && ev_invalid[1]);
   c_seq_summary_full_z : cover property (rst_n && s_frame_z_tvalid && !s_frame_z_tready);
   c_seq_summary_full_x : cover property (rst_n && s_frame_x_tvalid && !s_frame_x_tready);
+  c_seq_summary_drop_z : cover property (rst_n && ev_summary_drop[0]);
+  c_seq_summary_drop_x : cover property (rst_n && ev_summary_drop[1]);
   c_seq_result_held : cover property (rst_n && m_result_tvalid && !m_result_tready);
   c_seq_result_valid : cover property (result_taken && m_result_tdata[18]);
   c_seq_result_invalid : cover property (result_taken && !m_result_tdata[18] && !m_result_tdata[19]);
