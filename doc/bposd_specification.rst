@@ -374,19 +374,20 @@ with ``m_frame_tready`` high. The OSD steps run only in windows that run OSD.
 Step         Work                                                           Bound (cycles)              ``CODE = 0``
 ============ ============================================================== =========================== ============
 load         read ``W`` ring slots (zero past ``R``), carry into round 0    ``W + 4``                   16
-BP           ``limit`` iterations, each ``W`` rounds through the lanes     ``limit * (W + 8)``         680
+BP           ``limit`` iterations, each ``W`` rounds through the lanes     ``limit * (W + 8) + 1``     681
 order        presence pass, then one examined variable per cycle           ``W + E_MAX + 16``          284
 eliminate    two cycles per column over ``K_MAX`` columns, then the test   ``2*K_MAX + 8``             264
 solution     one solution variable per cycle                               ``K_MAX + 8``               136
 commit       frame delta, flips, carry and ``F + 1`` beats                  ``F + 9``                   14
 ============ ============================================================== =========================== ============
 
-The sum must not exceed 1,400 cycles at ``limit = I_MAX`` with OSD running
+The BP bound holds one cycle for the hand-off from the engine's ``done`` to
+the next step. The sum must not exceed 1,400 cycles at ``limit = I_MAX`` with OSD running
 to ``E_MAX``. ``I_MAX`` is the largest limit that keeps it so, capped at 63:
 ``I_MAX = min(63, floor((1400 - fixed) / (W + 8)))`` where ``fixed`` is the
-sum of the load, order, eliminate, solution and commit bounds. For
-``CODE = 0`` the fixed part is 714 cycles and ``I_MAX = 34``, for
-``CODE = 1`` it is 380 and ``I_MAX = 63``.
+sum of the load, order, eliminate, solution and commit bounds and the one
+hand-off cycle of the BP bound. For ``CODE = 0`` the fixed part is 715
+cycles and ``I_MAX = 34``, for ``CODE = 1`` it is 381 and ``I_MAX = 63``.
 
 6.3 Latency
 -----------

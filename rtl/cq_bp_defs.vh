@@ -53,7 +53,7 @@
 `define CQ_BP_BUDGET               1400
 `define CQ_BP_ITER_PERIOD(w)       ((w) + 8)
 `define CQ_BP_FIXED(code, w, kmax, emax) \
-  (((w) + 4) + ((w) + (emax) + 16) + (2 * (kmax) + 8) + ((kmax) + 8) + \
+  (((w) + 4) + 1 + ((w) + (emax) + 16) + (2 * (kmax) + 8) + ((kmax) + 8) + \
    (`CQ_BP_FRAME_WORDS(code) + 9))
 `define CQ_BP_ITER_FIT(code, w, kmax, emax) \
   ((`CQ_BP_BUDGET - `CQ_BP_FIXED(code, w, kmax, emax)) / `CQ_BP_ITER_PERIOD(w))

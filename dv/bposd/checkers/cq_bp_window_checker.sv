@@ -106,7 +106,7 @@ module cq_bp_window_checker #(
       window_cycles <= window_start ? 1 : window_cycles + 1;
       step_cycles   <= (window_start || next_step) ? 1 : step_cycles + 1;
       if (window_start) step_bound <= LOAD_MAX;
-      if (bp_start) step_bound <= int'(limit) * PERIOD;
+      if (bp_start) step_bound <= int'(limit) * PERIOD + 1;
       if (order_start) step_bound <= ORDER_MAX;
       if (elim_start) step_bound <= ELIM_MAX;
       if (commit_start) step_bound <= (commit_source ? SOLUTION : 0) + COMMIT_MAX;

@@ -16,7 +16,7 @@ namespace cqbp {
 // Build
 // ----------------------------------------------------------------------------
 int Build::fixed_cycles() const {
-  return (W + 4) + (W + E_MAX + 16) + (2 * K_MAX + 8) + (K_MAX + 8) + (F() + 9);
+  return (W + 4) + 1 + (W + E_MAX + 16) + (2 * K_MAX + 8) + (K_MAX + 8) + (F() + 9);
 }
 
 int Build::I_MAX() const {
