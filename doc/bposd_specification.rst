@@ -398,7 +398,10 @@ predecessor's last round, so the status beat of every window, final windows
 included, leaves at most ``2 * 1400 - 400 = 2400`` cycles after the arrival
 of the window's last round. At one round per 400 cycles, windows are
 ``C * 400`` cycles apart (2,400 at ``CODE = 0``), so a backlog after an
-``m_frame`` stall drains by about 1,000 cycles per window.
+``m_frame`` stall drains by about 1,000 cycles per window. At ``CODE = 1``
+windows are 1,200 cycles apart, less than the 1,400-cycle bound, so the
+2,400-cycle figure holds there only while windows average at most 1,200
+cycles. The stream and latency targets are set for ``CODE = 0``.
 
 6.4 Settings
 ------------

@@ -264,3 +264,64 @@ test of the system testbench, both run by ``make test``.
      - Discarding every queued command at an abort withdrew a command that was already presented on ``m_cmd``, against the stream rules.
      - A command presented when the abort takes effect stays until accepted, and only its slot is discarded (Sequencer Specification 8.1).
      - sequencer ``sq05``, with the abort one cycle before, in and after a play's cycle and across a held play, and the model self-test
+
+4 BP+OSD decoder
+================
+
+The plan of the BP+OSD decoder was reviewed in the same way by one reader,
+who found BR-01 to BR-05, each fixed in the plan before the specification
+was written. Writing the specification and building the units against it
+showed the further faults BQ-01 to BQ-03. In the last column a name marked
+bposd is a test of the top-level testbench (``dv/bposd``, every build), a
+name marked model a test of the reference model (``dv/bposd/model``), and a
+make target is named as such.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 34 34 16
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - BR-01
+     - high
+     - With a window budget equal to the 2,400-cycle window spacing, the final window could start only after its predecessor used its whole budget, and its status beat left 3,000 to 4,400 cycles after its last round. A backlog after an ``m_frame`` stall never drained.
+     - Every window takes at most 1,400 cycles from its start, the iteration limit saturates at the largest value that keeps the bound (``I_MAX``), and the final window's beat leaves within 2,400 cycles of round T (BP+OSD Decoder Specification 6.2, 6.3).
+     - bposd ``lengths`` (every length 1 to 3W), ``frame_hold``, ``four_round_stream``; ``make perf-bposd-latency``, ``make perf-bposd-stream``; the window checker's budget assertions in every test
+   * - BR-02
+     - high
+     - Early candidates with disjoint check triples took 255 of 256 rows, and every later variable was examined and skipped, so the order step ran about 1,930 cycles.
+     - The scan stops after ``E_MAX`` examined variables, skips included, and a stop with a defect uncovered fails with the row-limit reason (specification 5.3, 5.4).
+     - bposd ``osd_row_limit`` (``CODE = 0``); model ``row_limit``
+   * - BR-03
+     - medium
+     - The plan put every array above 4,096 bits on macros, yet the row map and the OSD array are read and written in many places at once.
+     - The posterior and check-state RAMs sit on 1R1W macros and the row map and array are flops (specification 1).
+     - ``make synth-bposd``: flops and macros by unit, no behavioural memory above 4,096 bits
+   * - BR-04
+     - high
+     - At T = 35 two windows contained T, so rounds 30 to 35 were committed twice.
+     - The first window with ``kC + W - 1 >= T`` is the final window and no later window is formed (specification 3.2).
+     - bposd ``lengths``, T at every position modulo C, segment by segment, with the zero final syndrome; model ``windows``
+   * - BR-05
+     - medium
+     - An OSD-limit rate of one window in 1,000 cannot be shown over 40 windows at the top.
+     - The rate is measured in the model over at least 3,000 windows, and the top is bit-exact with the model on every window it runs (specification 5).
+     - ``make -C dv/bposd/model osd-limits``
+   * - BQ-01
+     - medium
+     - With the first bin function (powers of two), quiet measurement and data variables (posteriors near 44 and 57 at the default LLRs) and the variables next to an unexplained defect shared one bin, so candidates were taken in variable order from the earliest rounds and defects in later rounds stayed uncovered. The model measured 2.4 to 2.9 times the whole-experiment failure rate and 1.1e-3 to 1.3e-3 windows invalid by a limit.
+     - Bins are uniform in steps of 8 over -64 to 63 (specification 5.2).
+     - ``make -C dv/bposd/model accuracy``, ``osd-limits``
+   * - BQ-02
+     - low
+     - The BP step bound of ``limit * (W + 8)`` left no cycle for the hand-off from the engine's ``done`` to the next step, so a window at limit 1 ran one cycle past its step bound.
+     - The BP bound holds one hand-off cycle, which leaves ``I_MAX`` at 34 and 63 (specification 6.2).
+     - the window checker's ``a_step_bound`` in every bposd test, ``osd_limit_one``
+   * - BQ-03
+     - low
+     - At ``CODE = 1`` windows are 1,200 cycles apart but may take 1,400, so a long run of worst-case windows builds a backlog.
+     - None in the design: the stream and latency targets are set for ``CODE = 0``, and the specification says where the figure holds (6.3).
+     - ``make perf-bposd-latency`` at both codes
