@@ -294,7 +294,7 @@ make target is named as such.
      - high
      - Early candidates with disjoint check triples took 255 of 256 rows, and every later variable was examined and skipped, so the order step ran about 1,930 cycles.
      - The scan stops after ``E_MAX`` examined variables, skips included, and a stop with a defect uncovered fails with the row-limit reason (specification 5.3, 5.4).
-     - bposd ``osd_row_limit`` (``CODE = 0``); model ``row_limit``
+     - bposd ``osd_row_limit`` (``CODE = 0``); model ``test_osd_limits``
    * - BR-03
      - medium
      - The plan put every array above 4,096 bits on macros, yet the row map and the OSD array are read and written in many places at once.
@@ -304,7 +304,7 @@ make target is named as such.
      - high
      - At T = 35 two windows contained T, so rounds 30 to 35 were committed twice.
      - The first window with ``kC + W - 1 >= T`` is the final window and no later window is formed (specification 3.2).
-     - bposd ``lengths``, T at every position modulo C, segment by segment, with the zero final syndrome; model ``windows``
+     - bposd ``lengths``, T at every position modulo C, segment by segment, with the zero final syndrome; model ``test_windows``
    * - BR-05
      - medium
      - An OSD-limit rate of one window in 1,000 cannot be shown over 40 windows at the top.
