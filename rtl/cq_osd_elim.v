@@ -31,12 +31,12 @@ module cq_osd_elim #(
 );
 
   // verilog_format: off
-  localparam integer KW   = `CQ_BP_KW(K_MAX);
-  localparam integer ROWW = `CQ_BP_ROWW(R_MAX);
+  localparam integer KW    = `CQ_BP_KW(K_MAX);
+  localparam integer ROWW  = `CQ_BP_ROWW(R_MAX);
   localparam integer STEPW = KW + 1;
+  localparam integer LAST  = K_MAX - 1;
 
-  localparam integer LAST = K_MAX - 1;
-  localparam [KW:0] K_COUNT = K_MAX[KW:0];
+  localparam [KW:0] K_COUNT   = K_MAX[KW:0];
   localparam [KW:0] LAST_STEP = LAST[KW:0];
 
   localparam [2:0] ST_IDLE   = 3'd0;

@@ -50,7 +50,7 @@ struct Problem {
 // rows are given as the order unit gives them: a new detector takes the next
 // free row, and a candidate whose new detectors would pass R_MAX is skipped.
 // With a planted error set the syndrome is consistent by construction.
-Problem make_problem(std::mt19937_64& rng, int pool, int attempts, bool planted, int density) {
+Problem make_problem(std::mt19937_64& rng, int pool, int attempts, bool planted, int density, bool wide) {
   Problem problem;
   std::vector<int> row_of(pool, -1);
   std::vector<int> plant(pool, 0);
@@ -59,7 +59,7 @@ Problem make_problem(std::mt19937_64& rng, int pool, int attempts, bool planted,
   for (int d = 0; d < pool; ++d) random_syn[d] = (rng() % 100) < static_cast<uint64_t>(density);
 
   for (int a = 0; a < attempts && static_cast<int>(problem.fills.size()) < kKMax; ++a) {
-    int count = std::min(pool, 1 + static_cast<int>(rng() % 3));
+    int count = std::min(pool, wide && rng() % 4 ? 3 : 1 + static_cast<int>(rng() % 3));
     std::vector<int> dets;
     while (static_cast<int>(dets.size()) < count) {
       int d = static_cast<int>(rng() % pool);
@@ -305,12 +305,16 @@ int main(int argc, char** argv) {
                : shape == 2 ? kRMax / 2 + static_cast<int>(rng() % kRMax)
                             : kRMax + static_cast<int>(rng() % (2 * kRMax));
     int attempts = w % 17 == 0 ? 0 : 1 + static_cast<int>(rng() % (2 * kKMax));
-    // Every sixth window tries far more candidates, so that the rows run
-    // up to R_MAX and the array's last rows are used.
-    if (shape == 5) attempts = 6 * kKMax;
+    // Every sixth window tries far more candidates, mostly of three fresh
+    // detectors, so that the rows run up to R_MAX and the array's last rows
+    // are used.
+    if (shape == 5) {
+      pool = 8 * kRMax;
+      attempts = 6 * kKMax;
+    }
     bool planted = (w % 3) != 0;
     int density = static_cast<int>(rng() % 60);
-    Problem problem = make_problem(rng, pool, attempts, planted, density);
+    Problem problem = make_problem(rng, pool, attempts, planted, density, shape == 5);
     Expected expected = eliminate(problem);
     consistent += expected.consistent;
     full_k += static_cast<int>(problem.fills.size()) == kKMax;
