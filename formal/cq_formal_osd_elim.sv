@@ -288,7 +288,8 @@ module cq_formal_osd_elim #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // done once per start, within the elimination bound
+      // done once per start, one cycle inside the step bound so that the
+      // next step can start within it
       if (done) assert (phase_reg == P_ELIM);
       if (phase_reg == P_ELIM) assert (cycles_reg <= ELIM_MAX - 1);
 
