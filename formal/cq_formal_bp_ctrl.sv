@@ -236,18 +236,18 @@ module cq_formal_bp_ctrl #(
   endfunction
 
   // held final and protocol flags by position from the oldest round
-  reg     [   W-1:0] held_final;
-  reg     [   W-1:0] held_protocol;
-  reg     [ RNW-1:0] first_final;
-  reg                any_final;
-  reg                closing_protocol;
-  integer            view;
+  reg     [  W-1:0] held_final;
+  reg     [  W-1:0] held_protocol;
+  reg     [RNW-1:0] first_final;
+  reg               any_final;
+  reg               closing_protocol;
+  integer           view;
 
   always @(*) begin
-    held_final    = {W{1'b0}};
-    held_protocol = {W{1'b0}};
-    first_final   = W[RNW-1:0];
-    any_final     = 1'b0;
+    held_final       = {W{1'b0}};
+    held_protocol    = {W{1'b0}};
+    first_final      = W[RNW-1:0];
+    any_final        = 1'b0;
     closing_protocol = 1'b0;
     for (view = W - 1; view >= 0; view = view - 1) begin
       held_final[view]    = (view < held_reg) & final_flag_reg[slot_at(head_reg, view)];
@@ -395,13 +395,14 @@ module cq_formal_bp_ctrl #(
   // Stub rules
   // ==========================================================================
   // The engine, OSD and commit units are free inputs that keep their own
-  // port rules: each done follows its start, results are valid with done
-  // and held as section 7 says, the stream ends only after sol_start, and
-  // commit_ready stays high once set until the commit starts.
+  // port rules: each done follows its start, BP results hold from done to
+  // the next start, the stream ends only after sol_start, a commit with the
+  // OSD source ends after the stream, and commit_ready stays high once set
+  // until the commit starts.
 
-  reg                converged_hold;
-  reg   [ITER_W-1:0] iterations_hold;
-  reg                ready_hold;
+  reg              converged_hold;
+  reg [ITER_W-1:0] iterations_hold;
+  reg              ready_hold;
 
   always @(posedge clk) begin
     converged_hold  <= bp_converged;
@@ -497,7 +498,7 @@ module cq_formal_bp_ctrl #(
         assert (!sol_busy_reg && !sol_ended_reg);
       end
 
-      // the commit of the window, once, with the outcome of section 5.7
+      // the commit of the window, once, with the outcome of its steps
       if (commit_start) begin
         assert (in_flight_reg && !committing_reg && !committed_reg && commit_ready);
         assert (bp_ended_reg && !bp_busy_reg && !order_busy_reg && !elim_busy_reg);

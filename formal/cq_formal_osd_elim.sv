@@ -137,13 +137,13 @@ module cq_formal_osd_elim #(
   // Columns and syndrome bits as the fill port wrote them, before any row
   // operation.
 
-  reg  [R_MAX-1:0] column_reg[0:K_MAX-1];
+  reg  [R_MAX-1:0] column_reg   [0:K_MAX-1];
   reg  [R_MAX-1:0] syndrome_reg;
   reg  [   ROWW:0] rows_reg;
 
-  wire [ROWW-1:0] entry_row[0:2];
-  wire [     1:0] new_before[0:2];
-  wire [     1:0] new_total;
+  wire [ ROWW-1:0] entry_row    [      0:2];
+  wire [      1:0] new_before   [      0:2];
+  wire [      1:0] new_total;
 
   assign entry_row[0]  = fill_row[0*ROWW+:ROWW];
   assign entry_row[1]  = fill_row[1*ROWW+:ROWW];
@@ -171,12 +171,12 @@ module cq_formal_osd_elim #(
       rows_reg     <= {(ROWW + 1) {1'b0}};
       syndrome_reg <= {R_MAX{1'b0}};
       for (shadow_k = 0; shadow_k < K_MAX; shadow_k = shadow_k + 1)
-        column_reg[shadow_k] <= {R_MAX{1'b0}};
+      column_reg[shadow_k] <= {R_MAX{1'b0}};
     end else if (fill_valid) begin
       count_reg <= count_reg + 1'b1;
       rows_reg  <= rows_reg + {{(ROWW - 1) {1'b0}}, new_total};
       for (shadow_k = 0; shadow_k < K_MAX; shadow_k = shadow_k + 1)
-        if (count_reg == shadow_k) column_reg[shadow_k] <= fill_column;
+      if (count_reg == shadow_k) column_reg[shadow_k] <= fill_column;
       for (shadow_entry = 0; shadow_entry < 3; shadow_entry = shadow_entry + 1) begin
         if (fill_row_valid[shadow_entry] && fill_row_new[shadow_entry])
           syndrome_reg[entry_row[shadow_entry]] <= fill_row_syn[shadow_entry];
@@ -231,7 +231,7 @@ module cq_formal_osd_elim #(
   // column when no subset of the earlier columns XORs to it, which is the
   // pivot set that column-by-column elimination must find.
 
-  reg     [R_MAX-1:0] subset_sum [0:SUBSETS-1];
+  reg     [R_MAX-1:0] subset_sum[0:SUBSETS-1];
   reg                 solvable;
   reg     [K_MAX-1:0] pivot;
   integer             subset;
@@ -258,11 +258,11 @@ module cq_formal_osd_elim #(
   // Solution stream
   // ==========================================================================
 
-  reg  [K_MAX-1:0] emitted_reg;
-  reg  [R_MAX-1:0] sum_reg;
-  reg  [R_MAX-1:0] stream_column;
-  reg  [R_MAX-1:0] final_sum;
-  integer          stream_k;
+  reg     [K_MAX-1:0] emitted_reg;
+  reg     [R_MAX-1:0] sum_reg;
+  reg     [R_MAX-1:0] stream_column;
+  reg     [R_MAX-1:0] final_sum;
+  integer             stream_k;
 
   always @(*) begin
     stream_column = {R_MAX{1'b0}};

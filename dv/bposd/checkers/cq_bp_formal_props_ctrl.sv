@@ -10,47 +10,47 @@ module cq_bp_formal_props_ctrl #(
     parameter int W          = `CQ_BP_W_DEFAULT(CODE),
     parameter int C          = `CQ_BP_C_DEFAULT(CODE)
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           s_syn_tvalid,
-    input logic                           s_syn_tready,
-    input logic                           s_syn_tuser,
-    input logic                           s_syn_tlast,
-    input logic                           cfg_osd_enable,
-    input logic [       `CQ_BP_LLR_W-1:0] cfg_llr_data,
-    input logic [       `CQ_BP_LLR_W-1:0] cfg_llr_meas,
-    input logic [      `CQ_BP_ITER_W-1:0] cfg_limit,
-    input logic [     `CQ_BP_SCALE_W-1:0] cfg_scale,
-    input logic                           rd_en,
-    input logic [       `CQ_BP_RW(W)-1:0] rd_index,
-    input logic                           free_valid,
-    input logic [      `CQ_BP_RNW(W)-1:0] free_count,
-    input logic [      `CQ_BP_RNW(W)-1:0] rounds,
-    input logic                           final_window,
-    input logic [       `CQ_BP_LLR_W-1:0] llr_data,
-    input logic [       `CQ_BP_LLR_W-1:0] llr_meas,
-    input logic [      `CQ_BP_ITER_W-1:0] limit,
-    input logic [     `CQ_BP_SCALE_W-1:0] scale,
-    input logic                           bp_start,
-    input logic                           bp_done,
-    input logic                           bp_converged,
-    input logic [      `CQ_BP_ITER_W-1:0] bp_iterations,
-    input logic                           order_start,
-    input logic                           order_done,
-    input logic                           order_uncovered,
-    input logic [                    1:0] order_stop_reason,
-    input logic                           elim_start,
-    input logic                           elim_done,
-    input logic                           elim_consistent,
-    input logic                           sol_start,
-    input logic                           sol_done,
-    input logic                           commit_start,
-    input logic                           commit_source,
-    input logic [    `CQ_BP_REASON_W-1:0] commit_reasons,
-    input logic                           commit_converged,
-    input logic                           commit_osd_ran,
-    input logic [      `CQ_BP_ITER_W-1:0] commit_iterations,
-    input logic                           commit_done
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       s_syn_tvalid,
+    input logic                       s_syn_tready,
+    input logic                       s_syn_tuser,
+    input logic                       s_syn_tlast,
+    input logic                       cfg_osd_enable,
+    input logic [   `CQ_BP_LLR_W-1:0] cfg_llr_data,
+    input logic [   `CQ_BP_LLR_W-1:0] cfg_llr_meas,
+    input logic [  `CQ_BP_ITER_W-1:0] cfg_limit,
+    input logic [ `CQ_BP_SCALE_W-1:0] cfg_scale,
+    input logic                       rd_en,
+    input logic [   `CQ_BP_RW(W)-1:0] rd_index,
+    input logic                       free_valid,
+    input logic [  `CQ_BP_RNW(W)-1:0] free_count,
+    input logic [  `CQ_BP_RNW(W)-1:0] rounds,
+    input logic                       final_window,
+    input logic [   `CQ_BP_LLR_W-1:0] llr_data,
+    input logic [   `CQ_BP_LLR_W-1:0] llr_meas,
+    input logic [  `CQ_BP_ITER_W-1:0] limit,
+    input logic [ `CQ_BP_SCALE_W-1:0] scale,
+    input logic                       bp_start,
+    input logic                       bp_done,
+    input logic                       bp_converged,
+    input logic [  `CQ_BP_ITER_W-1:0] bp_iterations,
+    input logic                       order_start,
+    input logic                       order_done,
+    input logic                       order_uncovered,
+    input logic [                1:0] order_stop_reason,
+    input logic                       elim_start,
+    input logic                       elim_done,
+    input logic                       elim_consistent,
+    input logic                       sol_start,
+    input logic                       sol_done,
+    input logic                       commit_start,
+    input logic                       commit_source,
+    input logic [`CQ_BP_REASON_W-1:0] commit_reasons,
+    input logic                       commit_converged,
+    input logic                       commit_osd_ran,
+    input logic [  `CQ_BP_ITER_W-1:0] commit_iterations,
+    input logic                       commit_done
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -70,8 +70,8 @@ module cq_bp_formal_props_ctrl #(
   // Final and protocol flags of the held rounds
   // ==========================================================================
 
-  logic         final_flag   [RING];
-  logic         protocol_flag[RING];
+  logic         final_flag       [RING];
+  logic         protocol_flag    [RING];
   int           head;
   int           tail;
   int           held;
@@ -282,6 +282,10 @@ module cq_bp_formal_props_ctrl #(
   assert property (commit_start |-> bp_ended && !bp_busy && !order_busy && !elim_busy &&
                    (converged || !osd || order_ended) && (!order_ended || uncovered || elim_ended))
   else $error("commit started before the steps of the window ended");
+
+  a_commit_stream :
+  assert property (commit_start && commit_source |-> sol_start || sol_busy || sol_ended)
+  else $error("OSD commit started without its solution stream");
 
   // ==========================================================================
   // Outcome

@@ -85,7 +85,7 @@ module cq_bp_formal_props_elim #(
   // Shadow of the original system
   // ==========================================================================
 
-  logic [R_MAX-1:0] column    [K_MAX];
+  logic [R_MAX-1:0] column      [K_MAX];
   logic [R_MAX-1:0] syndrome;
   int               count;
   int               rows;
@@ -131,12 +131,12 @@ module cq_bp_formal_props_elim #(
   logic             ref_solvable;
 
   always_ff @(posedge clk) begin
-    logic [R_MAX-1:0] basis[K_MAX];
-    int               lead [K_MAX];
+    logic [R_MAX-1:0] basis  [K_MAX];
+    int               lead   [K_MAX];
     int               size;
     logic [R_MAX-1:0] vector;
     if (rst_n && start) begin
-      size      = 0;
+      size = 0;
       ref_pivot <= '0;
       for (int k = 0; k < K_MAX; k++) begin
         vector = column[k];
@@ -212,8 +212,12 @@ module cq_bp_formal_props_elim #(
 
   a_consistent :
   assert property (done |-> consistent == ref_solvable)
-  else $error("consistent is %0d for a system that is %0s", consistent,
-              ref_solvable ? "solvable" : "not solvable");
+  else
+    $error(
+        "consistent is %0d for a system that is %0s",
+        consistent,
+        ref_solvable ? "solvable" : "not solvable"
+    );
 
   // ==========================================================================
   // Solution
