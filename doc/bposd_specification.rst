@@ -267,20 +267,13 @@ iteration's posteriors as reliabilities.
 --------
 
 Each window variable is placed in one of 16 bins by its posterior, so that
-likely errors come first. The bins are given in the following table.
-
-====== ================== ====== ==================
-Bin    ``P``              Bin    ``P``
-====== ================== ====== ==================
-0      -127 .. -64        8      1
-1      -63 .. -32         9      2 .. 3
-2      -31 .. -16         10     4 .. 7
-3      -15 .. -8          11     8 .. 15
-4      -7 .. -4           12     16 .. 31
-5      -3 .. -2           13     32 .. 63
-6      -1                 14     64 .. 126
-7      0                  15     127
-====== ================== ====== ==================
+likely errors come first: bin ``b = clamp(floor((P + 64) / 8), 0, 15)``.
+Bin 0 holds ``P <= -57``, bin ``b`` from 1 to 14 holds
+``8b - 64 <= P <= 8b - 57``, and bin 15 holds ``P >= 56``. The bins are
+uniform over the range where posteriors settle at the default LLRs, so a
+variable next to an unexplained defect (a posterior a little below the quiet
+values of about 44 for measurement and 57 for data variables) comes before
+quiet variables.
 
 5.3 Candidates and row map
 --------------------------
@@ -381,19 +374,20 @@ with ``m_frame_tready`` high. The OSD steps run only in windows that run OSD.
 Step         Work                                                           Bound (cycles)              ``CODE = 0``
 ============ ============================================================== =========================== ============
 load         read ``W`` ring slots (zero past ``R``), carry into round 0    ``W + 4``                   16
-BP           ``limit`` iterations, each ``W`` rounds through the lanes     ``limit * (W + 8)``         680
+BP           ``limit`` iterations, each ``W`` rounds through the lanes     ``limit * (W + 8) + 1``     681
 order        presence pass, then one examined variable per cycle           ``W + E_MAX + 16``          284
 eliminate    two cycles per column over ``K_MAX`` columns, then the test   ``2*K_MAX + 8``             264
 solution     one solution variable per cycle                               ``K_MAX + 8``               136
 commit       frame delta, flips, carry and ``F + 1`` beats                  ``F + 9``                   14
 ============ ============================================================== =========================== ============
 
-The sum must not exceed 1,400 cycles at ``limit = I_MAX`` with OSD running
+The BP bound holds one cycle for the hand-off from the engine's ``done`` to
+the next step. The sum must not exceed 1,400 cycles at ``limit = I_MAX`` with OSD running
 to ``E_MAX``. ``I_MAX`` is the largest limit that keeps it so, capped at 63:
 ``I_MAX = min(63, floor((1400 - fixed) / (W + 8)))`` where ``fixed`` is the
-sum of the load, order, eliminate, solution and commit bounds. For
-``CODE = 0`` the fixed part is 714 cycles and ``I_MAX = 34``, for
-``CODE = 1`` it is 380 and ``I_MAX = 63``.
+sum of the load, order, eliminate, solution and commit bounds and the one
+hand-off cycle of the BP bound. For ``CODE = 0`` the fixed part is 715
+cycles and ``I_MAX = 34``, for ``CODE = 1`` it is 381 and ``I_MAX = 63``.
 
 6.3 Latency
 -----------
@@ -404,7 +398,10 @@ predecessor's last round, so the status beat of every window, final windows
 included, leaves at most ``2 * 1400 - 400 = 2400`` cycles after the arrival
 of the window's last round. At one round per 400 cycles, windows are
 ``C * 400`` cycles apart (2,400 at ``CODE = 0``), so a backlog after an
-``m_frame`` stall drains by about 1,000 cycles per window.
+``m_frame`` stall drains by about 1,000 cycles per window. At ``CODE = 1``
+windows are 1,200 cycles apart, less than the 1,400-cycle bound, so the
+2,400-cycle figure holds there only while windows average at most 1,200
+cycles. The stream and latency targets are set for ``CODE = 0``.
 
 6.4 Settings
 ------------
