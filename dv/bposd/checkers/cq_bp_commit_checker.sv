@@ -221,16 +221,16 @@ module cq_bp_commit_checker #(
   // Coverage
   // ==========================================================================
 
-  c_stalled_status :
+  c_bp_commit_stalled_status :
   cover property (m_frame_tvalid && m_frame_tlast && !m_frame_tready);
 
-  c_invalid_segment :
+  c_bp_commit_invalid_segment :
   cover property (status_accept && !m_frame_tdata[12]);
 
-  c_osd_commit :
+  c_bp_commit_osd :
   cover property (start && source);
 
-  c_stream_before_start :
+  c_bp_commit_stream_before_start :
   cover property (sol_done ##[1:8] start && source);
 
 endmodule

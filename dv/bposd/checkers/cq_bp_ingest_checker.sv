@@ -168,13 +168,13 @@ module cq_bp_ingest_checker #(
   // Coverage
   // ==========================================================================
 
-  c_full :
+  c_bp_ingest_full :
   cover property (int'(ring_count) == RING && s_syn_tvalid);
 
-  c_write_and_free :
+  c_bp_ingest_write_and_free :
   cover property (accept && free_valid);
 
-  c_protocol :
+  c_bp_ingest_protocol :
   cover property (accept && mismatch);
 
 endmodule

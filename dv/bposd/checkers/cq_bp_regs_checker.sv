@@ -103,13 +103,13 @@ module cq_bp_regs_checker #(
   // Coverage
   // ==========================================================================
 
-  c_refused_write :
+  c_bp_regs_refused_write :
   cover property (s_apb_pslverr && s_apb_pwrite);
 
-  c_bad_address :
+  c_bp_regs_bad_address :
   cover property (s_apb_pslverr && !s_apb_pwrite);
 
-  c_irq :
+  c_bp_regs_irq :
   cover property (irq);
 
 endmodule

@@ -235,19 +235,19 @@ module cq_bp_top_checker #(
   // Coverage
   // ==========================================================================
 
-  c_syn_transfer :
+  c_bp_syn_transfer :
   cover property (syn_taken);
 
-  c_syn_stall :
+  c_bp_syn_stall :
   cover property (s_syn_tvalid && !s_syn_tready);
 
-  c_frame_stall :
+  c_bp_frame_stall :
   cover property (m_frame_tvalid && !m_frame_tready);
 
-  c_invalid_segment :
+  c_bp_invalid_segment :
   cover property (status_beat && !m_frame_tdata[ST_VALID]);
 
-  c_apb_error :
+  c_bp_apb_error :
   cover property (s_apb_pslverr);
 
 endmodule

@@ -197,13 +197,13 @@ module cq_bp_window_checker #(
   // Coverage
   // ==========================================================================
 
-  c_final_short :
+  c_bp_window_final_short :
   cover property (window_start ##1 final_window && int'(rounds) < W);
 
-  c_osd_commit :
+  c_bp_window_osd :
   cover property (sol_start);
 
-  c_segment_wrap :
+  c_bp_window_segment_wrap :
   cover property (commit_start && commit_segment == '1);
 
 endmodule
