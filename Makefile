@@ -133,13 +133,15 @@ endef
         tools-check lint lint-verilator lint-slang lint-format lint-verible lint-v2005 test perf model-test formal equiv coverage mutants elab synth clean help \
         pnr pnr-unit gate gate-smoke gate-reset gate-seq-smoke gate-seq-reset \
         $(LINT_BUILDS:%=lint-verilator-%) $(LINT_BUILDS:%=lint-slang-%) $(LINT_BUILDS:%=elab-%) \
-        $(V2005_BUILDS:%=lint-v2005-%) synth-seq synth-bposd perf-seq-stream perf-seq-burst
+        $(V2005_BUILDS:%=lint-v2005-%) synth-seq synth-bposd perf-seq-stream perf-seq-burst \
+        perf-bposd-stream perf-bposd-latency
 
 help:
 	@echo "make lint   Verilator and slang lint of every shipped build, Verible format and lint"
 	@echo "make test   testbenches (dv/Makefile) and the measured targets"
 	@echo "make perf   throughput, latency, burst and low-weight targets at D=17"
 	@echo "make perf-seq-stream, perf-seq-burst  sequencer with two decoders at D=17"
+	@echo "make perf-bposd-stream, perf-bposd-latency  BP+OSD stream and latency targets"
 	@echo "make elab   synthesis lint: latches, loops, undriven and multiple drivers"
 	@echo "make synth  synthesis at D=17 with four engines, ASAP7 slow corner"
 	@echo "make synth-seq  synthesis of the sequencer at D=17, ASAP7 slow corner"
@@ -170,10 +172,10 @@ CI_STEP_JOBS ?= 1
 # coverage builds' runs, so both wait for those suites. The decoder's suite
 # and the mutants then hold the longest chain, so each takes every core of a
 # small machine. A test suite missing here gets a share of 2.
-CI_SHARES := test-dv:8 test-dv_seq:2 test-dv_system:2 mutants:8 formal:2 lint:2 test-dv_perf:2 coverage:1 \
-             test-dv_model:1 test-dv_seq_model:1
+CI_SHARES := test-dv:8 test-dv_seq:2 test-dv_system:2 test-dv_bposd:2 mutants:8 formal:2 lint:2 test-dv_perf:2 \
+             coverage:1 test-dv_model:1 test-dv_seq_model:1 test-dv_bposd_model:1
 CI_AFTER_mutants  := test-dv test-dv_seq
-CI_AFTER_coverage := test-dv test-dv_seq test-dv_system
+CI_AFTER_coverage := test-dv test-dv_seq test-dv_system test-dv_bposd
 CI_LISTED  = $(foreach step,$(CI_SHARES),$(word 1,$(subst :, ,$(step))))
 ci_after   = $(if $(CI_AFTER_$(1)),:$(subst $(eval) ,+,$(strip $(CI_AFTER_$(1)))))
 CI_STEPS   = $(foreach step,$(CI_SHARES),$(step)$(call ci_after,$(word 1,$(subst :, ,$(step))))) \
@@ -324,7 +326,8 @@ $(MACRO_STUBS): syn/liberty_stubs.py $(ASAP7_RAM_FILES)
 # Each suite ends with its own "N passed, N failed" line, and its log and
 # exit code go to build/test. The total adds them up. A suite without that
 # line, or that fails without a failed test, counts as one failure.
-TEST_SUITES := dv/model:model-test dv/perf:perf dv:test dv/seq/model:model-test dv/seq:test dv/system:test
+TEST_SUITES := dv/model:model-test dv/perf:perf dv:test dv/seq/model:model-test dv/seq:test dv/system:test \
+               dv/bposd/model:test dv/bposd:test
 TEST_LOGS   := $(BUILD_DIR)/test
 suite_dir    = $(word 1,$(subst :, ,$(1)))
 suite_target = $(word 2,$(subst :, ,$(1)))
@@ -404,6 +407,11 @@ perf:
 perf-seq-stream perf-seq-burst:
 	$(call require_files,dv/system/Makefile)
 	$(MAKE) -C dv/system $@
+
+# BP+OSD stream and latency targets, on the builds of its testbench
+perf-bposd-stream perf-bposd-latency:
+	$(call require_files,dv/bposd/Makefile)
+	$(MAKE) -C dv/bposd $@
 
 perf-%:
 	$(call require_files,dv/perf/Makefile)

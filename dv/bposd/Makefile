@@ -67,14 +67,20 @@ BUILD_NAMES := c0z c0x c1z c1x
 cfg_code = $(if $(findstring c1,$(1)),1,0)
 cfg_ct   = $(if $(findstring x,$(1)),1,0)
 
+# Coverage builds: line coverage and the cover points, whose runs in make
+# test give the coverage report its data (dv/coverage)
+COVERAGE_BUILDS ?= c0z c1x
+COVERAGE_DUMP   := $(addprefix $(DV_DIR)/coverage/,cq_coverage_dump.sv cq_coverage_dump.cpp cq_coverage_bind_bposd.sv)
+build_coverage   = $(if $(filter $(1),$(COVERAGE_BUILDS)),--coverage-line --coverage-user $(COVERAGE_DUMP))
+
 rtl_bin = $(BUILD)/$(1)/Vcq_bposd
 BINS    = $(foreach name,$(BUILD_NAMES),$(call rtl_bin,$(name)))
 
 define rtl_build
 $(call rtl_bin,$(1)): $(RTL_LIST) $$(RTL_FILES) $(RTL_INCS) $$(CHECKERS) $$(PROBES) $(TB_SRCS) $(TB_HDRS) \
-                      $$(MODEL_SRCS) $$(MODEL_HDRS)
+                      $$(MODEL_SRCS) $$(MODEL_HDRS) $(if $(call build_coverage,$(1)),$(COVERAGE_DUMP))
 	@mkdir -p $(BUILD)/$(1)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --top-module cq_bposd --Mdir $(BUILD)/$(1) \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(call build_coverage,$(1)) --top-module cq_bposd --Mdir $(BUILD)/$(1) \
 	  -GCODE=$(call cfg_code,$(1)) -GCHECK_TYPE=$(call cfg_ct,$(1)) +incdir+$(ROOT)/rtl \
 	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_BP_CODE=$(call cfg_code,$(1)) \
 	  -DCQ_BP_CHECK_TYPE=$(call cfg_ct,$(1))" \
@@ -88,16 +94,19 @@ $(foreach name,$(BUILD_NAMES),$(eval $(call rtl_build,$(name))))
 # Runs
 # ----------------------------------------------------------------------------
 # One run of TEST (a name, a comma list, all or perf) in one build, its log
-# closed by the exit code. $(1) build, $(2) log suffix, $(3) tests
+# closed by the exit code. A coverage build writes its data under coverage/,
+# named by the log. $(1) build, $(2) log suffix, $(3) tests
 define run_one
-(cd $(BUILD)/logs && $(call rtl_bin,$(1)) $(RUN_FLAGS) $(SEED_ARG) +test=$(3) $(EXTRA) \
+(rm -rf $(BUILD)/coverage/run_$(1)$(2); mkdir -p $(BUILD)/coverage/run_$(1)$(2); \
+ cd $(BUILD)/logs && CQ_COVERAGE_PREFIX=$(BUILD)/coverage/run_$(1)$(2)/coverage \
+  $(call rtl_bin,$(1)) $(RUN_FLAGS) $(SEED_ARG) +test=$(3) $(EXTRA) \
   > $(BUILD)/logs/run_$(1)$(2).log 2>&1; echo "exit $$?" >> $(BUILD)/logs/run_$(1)$(2).log)
 endef
 
 # ----------------------------------------------------------------------------
 # Entry points
 # ----------------------------------------------------------------------------
-.PHONY: build test test-known perf-bposd-stream perf-bposd-latency list clean
+.PHONY: build test test-known perf-bposd-stream perf-bposd-latency coverage-runs coverage-check list clean
 
 build: $(BINS)
 
@@ -130,6 +139,17 @@ perf-bposd-latency: $(BINS)
 	@for log in $(BUILD)/logs/run_*_latency.log; do echo "$$(basename $$log .log):"; \
 	  grep -E '^  perf_latency|^  E_MAX|^  error' $$log | sed 's/^/  /'; done
 	@$(SUMMARY) $(KNOWN) $(BUILD)/logs/run_*_latency.log
+
+# Coverage: the runs whose data the coverage report merges, every test of the
+# default list in each coverage build
+COVERAGE_RUNS := $(addprefix run_,$(COVERAGE_BUILDS))
+COVERAGE_LOGS := $(foreach run,$(COVERAGE_RUNS),$(BUILD)/logs/$(run).log)
+
+coverage-runs:
+	@$(MAKE) --no-print-directory test BUILD_NAMES="$(COVERAGE_BUILDS)" TEST=all
+
+coverage-check:
+	@$(SUMMARY) $(KNOWN) $(COVERAGE_LOGS)
 
 list: $(call rtl_bin,c1z)
 	@$(call rtl_bin,c1z) +list

@@ -7,10 +7,10 @@ ROOT         := $(abspath $(COVERAGE_DIR)/../..)
 PYTHON              ?= python3
 COVERAGE_BUILD      ?= $(ROOT)/build/coverage
 COVERAGE_JOBS       ?= $(shell nproc)
-COVERAGE_BLOCKS     ?= decoder,sequencer
+COVERAGE_BLOCKS     ?= decoder,sequencer,bposd
 
 # Testbenches whose coverage runs feed each block, as BLOCK:FOLDER
-COVERAGE_SUITES     ?= decoder:dv,sequencer:dv/seq,sequencer:dv/system
+COVERAGE_SUITES     ?= decoder:dv,sequencer:dv/seq,sequencer:dv/system,bposd:dv/bposd
 
 COVERAGE_ARGS = --build $(COVERAGE_BUILD) --blocks $(COVERAGE_BLOCKS) --suites $(COVERAGE_SUITES)
 

@@ -30,11 +30,12 @@ TARGET = 90.0
 BRANCH_KINDS = {"if", "else", "elsif", "case"}
 # Each block's RTL, as a file list or as file patterns, and the prefix of its
 # cover points; the decoder's points are those of no other block
-BLOCK_RTL = {"decoder": "rtl/cq_decoder.f", "sequencer": ["rtl/cq_seq_*.v", "rtl/cq_sequencer.v"]}
-POINT_PREFIXES = {"sequencer": "c_seq_"}
+BLOCK_RTL = {"decoder": "rtl/cq_decoder.f", "sequencer": ["rtl/cq_seq_*.v", "rtl/cq_sequencer.v"],
+             "bposd": ["rtl/cq_bp_*.v", "rtl/cq_osd_*.v", "rtl/cq_bposd.v"]}
+POINT_PREFIXES = {"sequencer": "c_seq_", "bposd": "c_bp_"}
 BLOCKS = tuple(BLOCK_RTL)
 # Testbenches whose coverage runs feed each block
-SUITES = "decoder:dv,sequencer:dv/seq,sequencer:dv/system"
+SUITES = "decoder:dv,sequencer:dv/seq,sequencer:dv/system,bposd:dv/bposd"
 
 
 def fail(message):
@@ -42,9 +43,13 @@ def fail(message):
     sys.exit(1)
 
 
+BLOCK_TITLES = {"bposd": "BP+OSD decoder"}
+
+
 def section_title(block, part):
-    return {"lines": "Line and branch coverage of the %s's RTL (target %.0f%%)" % (block, TARGET),
-            "plan": "Cover points of the %s's test plan" % block}[part]
+    title = BLOCK_TITLES.get(block, block)
+    return {"lines": "Line and branch coverage of the %s's RTL (target %.0f%%)" % (title, TARGET),
+            "plan": "Cover points of the %s's test plan" % title}[part]
 
 
 # ============================================================================
@@ -377,7 +382,7 @@ def main():
     parser = argparse.ArgumentParser(description="Line and branch coverage of the shipped RTL.")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="test runs at once")
-    parser.add_argument("--blocks", default=",".join(BLOCKS), help="decoder, sequencer or both, comma separated")
+    parser.add_argument("--blocks", default=",".join(BLOCKS), help="decoder, sequencer, bposd or several, comma separated")
     parser.add_argument("--suites", default=SUITES, help="BLOCK:FOLDER of each testbench, comma separated")
     parser.add_argument("--reuse", action="store_true", help="read the data of an earlier make test")
     parser.add_argument("--report-only", action="store_true", help="report the merged data of an earlier run")
