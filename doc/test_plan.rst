@@ -26,7 +26,8 @@ of ``dv/Makefile``), counts the hits of each point by name from the
 merged coverage data, and fails if a point named in this plan is missing
 from the data, or is not hit and has no reason in
 ``dv/coverage/cover_reasons.tsv``. The same run measures the sequencer
-(section 4.5), whose points are named ``c_seq_*`` and counted apart.
+(section 4.5), whose points are named ``c_seq_*``, and the BP+OSD decoder
+(section 5.6), whose points are named ``c_bp_*``, and counts each apart.
 
 The test builds are listed in the following table. A run is named
 ``KIND_BUILD_TEST`` in the testbench makefile, and ``all`` runs every test
@@ -840,3 +841,284 @@ The following are not covered by this testbench:
 - ``NUM_FEEDLINES`` other than 80, and a program that runs past address
   1,023;
 - counter wrap at 32 bits.
+
+5 BP+OSD decoder
+================
+
+5.1 Verification approach
+-------------------------
+
+The top-level testbench of ``cq_bposd`` in ``dv/bposd`` drives the ports of
+the BP+OSD Interface Specification only. Every experiment it sends is also
+decoded by the C++ reference model in ``dv/bposd/model``, which is written
+from the BP+OSD Decoder Specification, and every ``m_frame`` segment is
+compared word for word with the model's segment of the same window. Beyond
+the model, the testbench checks the residual syndrome of every valid
+experiment, that the carry is zero after each final window, the AXI-Stream
+and APB rules at the ports, the reset values of the outputs, ``irq``
+against ERRORS and IRQ_ENABLE, and at the end of each test every register
+against a shadow copy. The bound checkers in ``dv/bposd/checkers`` run in
+every build, and a failed assertion fails the test.
+
+The testbench is built for both codes and both check types, as given in the
+following table. Every build runs the same tests.
+
+========= ====== ============== ========== ====================================
+Build     CODE   Code           Check type Use
+========= ====== ============== ========== ====================================
+``c0z``   0      [[144,12,12]]  Z          product code, line and user coverage
+``c0x``   0      [[144,12,12]]  X          product code, X checks
+``c1z``   1      [[72,12,6]]    Z          smaller code
+``c1x``   1      [[72,12,6]]    X          smaller code, line and user coverage
+========= ====== ============== ========== ====================================
+
+The make targets of the testbench are listed in the following table. Each
+run ends with the line ``N passed, N failed`` and exits non-zero on a
+failure that is not listed as known.
+
+======================================= ======================================
+Target                                  Runs
+======================================= ======================================
+``make -C dv/bposd test``               every test of the default list once at
+                                        its own seed in every build, or
+                                        ``TEST=name SEED=n``
+``make -C dv/bposd test-known``         the known failures of section 5.5
+                                        alone
+``make perf-bposd-stream``              the stream target in every build
+``make perf-bposd-latency``             the latency target in every build
+``make -C dv/bposd/model test``         the model tests of section 5.3
+``make -C dv/bposd/engine test``        the BP engine unit testbench
+``make -C dv/bposd/osd all``            the elimination array and the OSD
+                                        order and scan unit testbenches
+``make -f dv/bposd/out_units.mk``       the register map at both codes and
+(target ``test-bp-regs``)               both check types
+======================================= ======================================
+
+``make test`` runs the model tests and the top-level testbench (suites
+``dv_bposd_model`` and ``dv_bposd``). The unit testbenches and the register
+test are run by their own targets and are not part of ``make test``
+(section 5.3).
+
+5.2 Tests
+---------
+
+The tests of ``dv/bposd/tb/bp_tests.cpp`` and what each one drives and
+checks are given in the following table. Unless stated otherwise, a test
+uses the reset values of the registers, keeps ``m_frame_tready`` high and
+sends rounds back to back, and checks every segment against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Drives
+     - Checks
+   * - ``noise``
+     - five experiments of ``W`` to ``2W + C`` rounds at 1% data and
+       measurement error, random ready at 70% and gaps in ``s_syn``
+     - every segment, residual syndromes
+   * - ``bp_first_iteration``
+     - one data error and one measurement error, each alone in its window,
+       between error-free experiments
+     - every window converges at iteration 1
+   * - ``bp_at_limit``
+     - a window found by the model that converges at iteration 3 or later,
+       with ITER_LIMIT set to that iteration
+     - convergence at the limit
+   * - ``osd_limit_one``
+     - ITER_LIMIT 1 over three noisy experiments
+     - OSD runs in some window
+   * - ``osd_consistent``, ``osd_inconsistent``, ``osd_uncovered_k``
+     - one dense window found by the model with the wanted OSD outcome,
+       sent alone at ITER_LIMIT 1
+     - the outcome rows of the specification, section 5.7
+   * - ``osd_row_limit``
+     - a constructed window whose early candidates take every row, so the
+       scan skips until E_MAX
+     - the row-limit reason
+   * - ``osd_disabled``
+     - OSD off at ITER_LIMIT 2 over noisy experiments
+     - unconverged windows with the unconverged reason and no OSD
+   * - ``lengths``
+     - experiments of every length from 1 to ``3W`` rounds, random ready
+       and gaps
+     - every experiment valid with its residual syndrome checked
+   * - ``back_to_back``
+     - fifteen experiments of 1 to ``2W`` rounds with no gap
+     - window count and detectors restart at each experiment
+   * - ``four_round_stream``
+     - eight experiments of four rounds at one round per 400 cycles
+     - ``s_syn_tready`` never low with a round waiting
+   * - ``frame_hold``
+     - ``m_frame_tready`` held low while several windows decode, then
+       released
+     - the ring fills, ``s_syn`` stalls, the backlog drains in order
+   * - ``protocol_tuser``, ``protocol_tlast``
+     - a closing beat with only ``tuser`` or only ``tlast`` set, in a long
+       and a one-round experiment
+     - the protocol reason, ERRORS.protocol, ``irq``, W1C clear
+   * - ``settings_mid_stream``
+     - random LLR, ITER_LIMIT, scale and OSD enable written while six
+       experiments stream
+     - each setting takes effect at the next window
+   * - ``settings_at_start``
+     - a write of ITER_LIMIT whose access phase falls one cycle before,
+       in and one cycle after the start of window 1
+     - the value sampled in the start cycle
+   * - ``register_reset``, ``register_access``, ``register_errors``
+     - reads after reset, writes and reads of every register, addresses
+       off the map and refused values
+     - reset values, masks, ``pslverr`` with nothing changed
+   * - ``reset_mid_stream``
+     - resets of two to five cycles at random points of a stream, each
+       followed by an access on every port
+     - outputs during reset, the first cycle after it, every later segment
+   * - ``reset_one_cycle``
+     - the same with resets of one cycle
+     - as ``reset_mid_stream``
+   * - ``enable_toggle``
+     - CTRL.enable cleared and set eight times during a stream
+     - ``s_syn_tready`` low while clear, started windows committed
+   * - ``counters_irq``
+     - CNT_CLEAR, ERRORS clears and random IRQ_ENABLE during decode
+       errors with OSD off
+     - counters, ERRORS.decode and ``irq``
+   * - ``perf_stream``
+     - 40 windows at one round per 400 cycles, then back-to-back
+       experiments of four rounds or more
+     - no ``s_syn`` stall (group ``perf``)
+   * - ``perf_latency``
+     - windows with OSD forced to E_MAX
+     - status beat within 1,400 cycles of the window's start and 2,400 of
+       its last round (group ``perf``)
+
+``make -C dv/bposd list`` prints the test names. The perf tests run only
+through the perf targets.
+
+5.3 Model tests and unit testbenches
+------------------------------------
+
+The model tests (``make -C dv/bposd/model test``) check the model against
+the definitions of the specification at both codes and both check types:
+the code sizes and wiring, the logical operators and the generated include
+``rtl/cq_bp_logicals.vh``, the BP numbers of fixed cases, window cutting
+and commit over every length from 1 to ``3W``, the OSD limits (row limit,
+K limit and an exhausted scan), and random experiments in which every
+converged or consistent window must satisfy its detectors and every valid
+experiment must leave no final syndrome. The target prints 188 passed.
+
+The unit testbenches are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Testbench
+     - Unit
+     - Runs
+   * - ``dv/bposd/engine``, target ``test``
+     - ``cq_bp_engine`` with its check lanes and posterior
+     - quiet, sparse and dense windows against the model's BP, 150 per seed
+       at seeds 1 to 3 in four builds, and a four-state run by Icarus at
+       both codes
+   * - ``dv/bposd/osd``, target ``elim``
+     - ``cq_osd_elim``
+     - random systems at K_MAX-R_MAX of 128-256, 64-128 and 8-16, seeds 1
+       to 3
+   * - ``dv/bposd/osd``, target ``order``
+     - ``cq_osd_scan``, ``cq_osd_order`` and ``cq_osd_elim``
+     - windows against the model's OSD at both codes and check types and
+       at two small limits, seeds 1 and 2
+   * - ``dv/bposd/out_units.mk``, target ``test-bp-regs``
+     - ``cq_bp_regs``
+     - the register map at both codes and check types
+
+They are not part of ``make test``, because their builds would take the
+BP+OSD share of CI past its budget (section 5.6).
+
+5.4 Measured targets
+--------------------
+
+The latency of the specification, section 6.3, and the stream rate of
+section 6 are measured by the perf tests of section 5.2 through
+``make perf-bposd-latency`` and ``make perf-bposd-stream``. Each build
+prints the worst window start to status beat and the worst last round to
+status beat against their bounds.
+
+5.5 Known failures
+------------------
+
+A test that fails for a shown fault of the RTL, the testbench or the
+specification stays in the suite and is listed in
+``dv/bposd/known_failures.txt`` with its reason, and
+``dv/bposd/tb/failures.txt`` gives the cut-down case. The listed tests are
+given in the following table.
+
+====================== ========== ==================================================
+Test                   Builds     Reason
+====================== ========== ==================================================
+``osd_row_limit``      ``c1z``,   no constructed or noise window at CODE 1 stops at
+                       ``c1x``    E_MAX with R_MAX rows in use, so the test has no
+                                  stimulus
+``perf_latency``       ``c1z``,   no window at CODE 1 runs OSD to E_MAX, so the
+                       ``c1x``    forced E_MAX windows of the target are missing
+====================== ========== ==================================================
+
+5.6 Coverage
+------------
+
+``make coverage`` measures line and branch coverage of every
+``rtl/cq_bp_*.v`` and ``rtl/cq_osd_*.v`` file and of ``rtl/cq_bposd.v``,
+and the hits of the cover points below, from the runs of the ``c0z`` and
+``c1x`` builds of ``make test``, which carry Verilator's line and user
+coverage and run every test of the default list. Together they decode both
+codes and both check types. The ``c0x`` and ``c1z`` builds and the unit
+testbenches are not measured. The target is 90% of lines and 90% of
+branches. The block's data is merged apart from the other blocks', and the
+report gives its figures in sections of their own.
+
+The cover points are cover properties in the unit checkers of
+``dv/bposd/checkers``. They are listed in the following table with the
+tests that hit them. The cover properties of the formal property files
+(``cq_bp_formal_props_*.sv``) are run by ``make formal`` and are not
+counted here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Syndrome transfers, ``s_syn`` stalls and the full ring
+     - ``noise``, ``frame_hold``, ``enable_toggle``
+     - ``c_bp_syn_transfer``, ``c_bp_syn_stall``, ``c_bp_ingest_full``,
+       ``c_bp_ingest_write_and_free``
+   * - Protocol error on a closing beat
+     - ``protocol_tuser``, ``protocol_tlast``
+     - ``c_bp_ingest_protocol``
+   * - Final window shorter than ``W``, segment index wrap
+     - ``lengths``, ``back_to_back``, ``noise``
+     - ``c_bp_window_final_short``, ``c_bp_window_segment_wrap``
+   * - OSD solution committed, streamed ahead of the commit
+     - ``osd_limit_one``, ``osd_consistent``
+     - ``c_bp_window_osd``, ``c_bp_commit_osd``,
+       ``c_bp_commit_stream_before_start``
+   * - Invalid segments, stalled status beat, ``m_frame`` stalls
+     - ``osd_inconsistent``, ``osd_disabled``, ``frame_hold``, ``noise``
+     - ``c_bp_invalid_segment``, ``c_bp_commit_invalid_segment``,
+       ``c_bp_commit_stalled_status``, ``c_bp_frame_stall``
+   * - APB errors and ``irq``
+     - ``register_errors``, ``protocol_tuser``, ``counters_irq``
+     - ``c_bp_apb_error``, ``c_bp_regs_refused_write``,
+       ``c_bp_regs_bad_address``, ``c_bp_regs_irq``
+
+5.7 Not covered
+---------------
+
+The following are not covered by ``make test``:
+
+- the unit testbenches of section 5.3 and the register test;
+- the perf tests, which run only through their own targets;
+- the ``c0x`` and ``c1z`` builds in the coverage figures.
