@@ -139,12 +139,13 @@ tests' total line. The make targets are given in the following table.
 | `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks, Verible format and lint of every RTL file, and a Verilog-2005 parse (waivers in `lint/`) |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the decoder and of four sequencer units at `D = 3` through both Yosys front ends (`formal/`) |
-| `make coverage` | the coverage runs of the testbenches, then line and branch coverage of the decoder's and the sequencer's RTL and the cover points of the test plan, one report section per block (`dv/coverage`) |
+| `make coverage` | the coverage runs of the testbenches, then line and branch coverage of the decoder's, the sequencer's and the BP+OSD decoder's RTL and the cover points of the test plan, one report section per block (`dv/coverage`) |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` of both blocks (deliberate test bugs on copies), the rows of one block with `MUTANT_BLOCK=decoder` or `MUTANT_BLOCK=sequencer` |
-| `make test` | the decoder's top-level and engine-slice testbenches, the RAM-view test (`dv/Makefile`), its model tests (`dv/model`) and measured targets (`dv/perf`), the sequencer's model test and testbench (`dv/seq`), and the short cases of the system testbench (`dv/system`), ending with one total line |
+| `make test` | the decoder's top-level and engine-slice testbenches, the RAM-view test (`dv/Makefile`), its model tests (`dv/model`) and measured targets (`dv/perf`), the sequencer's model test and testbench (`dv/seq`), the short cases of the system testbench (`dv/system`), and the BP+OSD model tests and top-level testbench (`dv/bposd`), ending with one total line |
 | `make synth` | full-size synthesis of the decoder for ASAP7 at the slow corner, with the macro limits per unit |
 | `make synth-seq` | full-size synthesis of the sequencer for ASAP7 at the slow corner |
 | `make perf-seq-stream`, `make perf-seq-burst` | the sequencer with two decoders at `D = 17`: the stream and burst targets |
+| `make perf-bposd-stream`, `make perf-bposd-latency` | the BP+OSD stream and latency targets in its four testbench builds |
 | `make pnr` | layout of each decoder unit at full size, with the report check and equivalence of the routed netlist (`UNIT=NAME` for one unit), and with `BLOCK=sequencer` layout of the whole sequencer |
 | `make gate` | the synthesized decoder and sequencer: one top-level test of each bit-exact, and reset from unknown state |
 | `make equiv` | equivalence of the synthesized reorder buffer and edge support with their RTL |
@@ -164,12 +165,13 @@ following table.
 | `test-dv` | 8 | | `make -C dv test`: seven top-level builds, four of them with line coverage and the cover points (`COVERAGE_CONFIGS`), three engine-slice builds, two builds by the simulator, the RAM-view test, and every run of the table `RUNS` |
 | `test-dv_seq` | 2 | | `make -C dv/seq test`: the sequencer's testbench at `D = 17` with coverage, at `D = 3` and 5, and across the time wrap |
 | `test-dv_system` | 2 | | `make -C dv/system test`: one build of the system with coverage, which runs the 17 cases |
+| `test-dv_bposd` | 2 | | `make -C dv/bposd test`: the BP+OSD testbench at both codes and check types, `c0z` and `c1x` with coverage |
 | `mutants` | 8 | `test-dv`, `test-dv_seq` | `make mutants`: every row of the mutant table |
 | `formal` | 2 | | `make formal`: every proof and cover of `formal/Makefile` |
 | `lint` | 2 | | `make lint elab` |
 | `test-dv_perf` | 2 | | `make -C dv/perf perf`: the decoder's measured targets on their own build |
-| `coverage` | 1 | `test-dv`, `test-dv_seq`, `test-dv_system` | `make -C dv/coverage coverage-reuse`: the report and its thresholds from the data of the coverage runs of `make test` |
-| `test-dv_model`, `test-dv_seq_model` | 1 | | the model tests of `dv/model` and `dv/seq/model` |
+| `coverage` | 1 | `test-dv`, `test-dv_seq`, `test-dv_system`, `test-dv_bposd` | `make -C dv/coverage coverage-reuse`: the report and its thresholds from the data of the coverage runs of `make test` |
+| `test-dv_model`, `test-dv_seq_model`, `test-dv_bposd_model` | 1 | | the model tests of `dv/model`, `dv/seq/model` and `dv/bposd/model` |
 
 The testbenches are built once and shared. The coverage builds are the
 test builds, so coverage adds no build and no run of its own. Each
@@ -180,7 +182,8 @@ did not pass, on a run without data, and on data older than the RTL. The
 decoder's merged runs are every test of the default and smoke groups in
 the builds `d5z`, `d5x` and `d17z`, and the seam overflow case in
 `d5z-m32`. The runs of the limits group at `D = 17` and the further seeds
-write data that is not merged.
+write data that is not merged. The BP+OSD decoder's merged runs are every
+test of the default list in its builds `c0z` and `c1x`.
 
 A mutant row builds its copy of the RTL once, at `-O1`, with modules not
 inlined, files not grouped and no precompiled header, so the compiler
