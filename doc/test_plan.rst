@@ -861,7 +861,11 @@ against a shadow copy. The bound checkers in ``dv/bposd/checkers`` run in
 every build, and a failed assertion fails the test.
 
 The testbench is built for both codes and both check types, as given in the
-following table. Every build runs the same tests.
+following table. Every build runs the same tests. ``make test`` runs the
+``c0z`` and ``c1x`` builds, which between them hold both codes and both
+check types, because the four builds together cost more CPU time than the
+CI gives this block (the README gives the time of each CI step).
+``make -C dv/bposd test-all`` runs all four.
 
 ========= ====== ============== ========== ====================================
 Build     CODE   Code           Check type Use
@@ -880,8 +884,9 @@ failure that is not listed as known.
 Target                                  Runs
 ======================================= ======================================
 ``make -C dv/bposd test``               every test of the default list once at
-                                        its own seed in every build, or
-                                        ``TEST=name SEED=n``
+                                        its own seed in ``c0z`` and ``c1x``,
+                                        or ``TEST=name SEED=n``
+``make -C dv/bposd test-all``           the same in all four builds
 ``make -C dv/bposd test-known``         the known failures of section 5.5
                                         alone
 ``make perf-bposd-stream``              the stream target in every build
@@ -1121,4 +1126,4 @@ The following are not covered by ``make test``:
 
 - the unit testbenches of section 5.3 and the register test;
 - the perf tests, which run only through their own targets;
-- the ``c0x`` and ``c1z`` builds in the coverage figures.
+- the ``c0x`` and ``c1z`` builds, which run only with ``test-all``.

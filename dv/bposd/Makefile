@@ -73,6 +73,11 @@ COVERAGE_BUILDS ?= c0z c1x
 COVERAGE_DUMP   := $(addprefix $(DV_DIR)/coverage/,cq_coverage_dump.sv cq_coverage_dump.cpp cq_coverage_bind_bposd.sv)
 build_coverage   = $(if $(filter $(1),$(COVERAGE_BUILDS)),--coverage-line --coverage-user $(COVERAGE_DUMP))
 
+# Builds that make test runs: the two coverage builds, which hold both codes
+# and both check types between them. The other two cost more CPU time than
+# the CI has for this block, so they run with test-all.
+TEST_BUILDS ?= $(COVERAGE_BUILDS)
+
 rtl_bin = $(BUILD)/$(1)/Vcq_bposd
 BINS    = $(foreach name,$(BUILD_NAMES),$(call rtl_bin,$(name)))
 
@@ -106,16 +111,20 @@ endef
 # ----------------------------------------------------------------------------
 # Entry points
 # ----------------------------------------------------------------------------
-.PHONY: build test test-known perf-bposd-stream perf-bposd-latency coverage-runs coverage-check list clean
+.PHONY: build test test-all test-known perf-bposd-stream perf-bposd-latency coverage-runs coverage-check list clean
 
 build: $(BINS)
 
-# Every build once, the builds side by side. The summary ends with the one
-# "N passed, N failed" line.
-test: $(BINS)
+# Each build of TEST_BUILDS once, the builds side by side. The summary ends
+# with the one "N passed, N failed" line.
+test: $(foreach name,$(TEST_BUILDS),$(call rtl_bin,$(name)))
 	@mkdir -p $(BUILD)/logs && rm -f $(BUILD)/logs/run_*.log
-	@$(foreach name,$(BUILD_NAMES),$(call run_one,$(name),,$(TEST)) &) wait
-	@$(SUMMARY) $(KNOWN) $(foreach name,$(BUILD_NAMES),$(BUILD)/logs/run_$(name).log)
+	@$(foreach name,$(TEST_BUILDS),$(call run_one,$(name),,$(TEST)) &) wait
+	@$(SUMMARY) $(KNOWN) $(foreach name,$(TEST_BUILDS),$(BUILD)/logs/run_$(name).log)
+
+# The same in all four builds
+test-all:
+	@$(MAKE) --no-print-directory test TEST_BUILDS="$(BUILD_NAMES)"
 
 # The listed known failures alone, each expected to fail still
 test-known: $(BINS)
@@ -146,7 +155,7 @@ COVERAGE_RUNS := $(addprefix run_,$(COVERAGE_BUILDS))
 COVERAGE_LOGS := $(foreach run,$(COVERAGE_RUNS),$(BUILD)/logs/$(run).log)
 
 coverage-runs:
-	@$(MAKE) --no-print-directory test BUILD_NAMES="$(COVERAGE_BUILDS)" TEST=all
+	@$(MAKE) --no-print-directory test TEST_BUILDS="$(COVERAGE_BUILDS)" TEST=all
 
 coverage-check:
 	@$(SUMMARY) $(KNOWN) $(COVERAGE_LOGS)
