@@ -955,6 +955,9 @@ sends rounds back to back, and checks every segment against the model.
    * - ``four_round_stream``
      - eight experiments of four rounds at one round per 400 cycles
      - ``s_syn_tready`` never low with a round waiting
+   * - ``segment_wrap``
+     - one experiment of ``W + 33C`` rounds at 0.5% error
+     - more than 32 windows, the segment index wrapping from 31 to 0
    * - ``frame_hold``
      - ``m_frame_tready`` held low while several windows decode, then
        released
@@ -1119,7 +1122,7 @@ counted here.
      - ``protocol_tuser``, ``protocol_tlast``
      - ``c_bp_ingest_protocol``
    * - Final window shorter than ``W``, segment index wrap
-     - ``lengths``, ``back_to_back``, ``noise``
+     - ``lengths``, ``back_to_back``, ``noise``, ``segment_wrap``
      - ``c_bp_window_final_short``, ``c_bp_window_segment_wrap``
    * - OSD solution committed, streamed ahead of the commit
      - ``osd_limit_one``, ``osd_consistent``

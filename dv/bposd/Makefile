@@ -14,9 +14,10 @@ VERILATOR ?= verilator
 JOBS      ?= 4
 
 # The generated model is large and the tests are short, so an unoptimized
-# compile costs less in all than an optimized one. -march=native is never
-# given.
-CXX_OPT   ?= -O1
+# compile costs less in all than an optimized one. At -O1 a coverage build
+# takes over six CPU-minutes, most of it in the one file that registers the
+# coverage points, against under two at -O0. -march=native is never given.
+CXX_OPT   ?= -O0
 VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
              --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT)"
 RUN_FLAGS := +verilator+rand+reset+2

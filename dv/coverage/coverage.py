@@ -256,7 +256,7 @@ def plan_report(block, covers):
     mine = [name for name in covers if block_of_point(name) == block]
     missed = sorted(name for name in mine if covers[name] == 0)
     lines.append("cover properties of the %s's checkers: %d of %d hit%s" % (
-        block, len(mine) - len(missed), len(mine), ", missed " + " ".join(missed) if missed else ""))
+        BLOCK_TITLES.get(block, block), len(mine) - len(missed), len(mine), ", missed " + " ".join(missed) if missed else ""))
     return lines, bad
 
 

@@ -392,6 +392,19 @@ bool test_four_round_stream(const Options& options) {
   return finish(bench, "four_round_stream");
 }
 
+// One experiment of more windows than the segment field counts, so the
+// segment index wraps from 31 to 0
+bool test_segment_wrap(const Options& options) {
+  uint64_t seed = seed_of(options, 951);
+  Bench bench(options, seed);
+  bench.reset(3);
+  int rounds = bench.W() + 33 * bench.C();
+  bench.add_experiment(cqbp::make_experiment(bench.build(), rounds, 0.005, 0.005, seed), 0);
+  bench.run(2000000);
+  stimulus(bench, static_cast<int>(bench.expected().size()) > 32, "more than 32 windows in one experiment");
+  return finish(bench, "segment_wrap");
+}
+
 // m_frame held while several windows are decoded, then drained
 bool test_frame_hold(const Options& options) {
   uint64_t seed = seed_of(options, 1001);
@@ -945,6 +958,7 @@ void register_tests() {
   registry.push_back({"lengths", test_lengths, "default"});
   registry.push_back({"back_to_back", test_back_to_back, "default"});
   registry.push_back({"four_round_stream", test_four_round_stream, "default"});
+  registry.push_back({"segment_wrap", test_segment_wrap, "default"});
   registry.push_back({"frame_hold", test_frame_hold, "default"});
   registry.push_back({"protocol_tuser", test_protocol_tuser, "default"});
   registry.push_back({"protocol_tlast", test_protocol_tlast, "default"});
