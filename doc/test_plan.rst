@@ -1136,6 +1136,26 @@ counted here.
      - ``register_errors``, ``protocol_tuser``, ``counters_irq``
      - ``c_bp_apb_error``, ``c_bp_regs_refused_write``,
        ``c_bp_regs_bad_address``, ``c_bp_regs_irq``
+   * - Round accepted in the cycle that a commit frees slots, solution
+       stream ended before the commit start
+     - none
+     - ``c_bp_ingest_write_and_free``,
+       ``c_bp_commit_stream_before_start``
+   * - Cover points
+     - 16 of 18 hit, 2 not hit with their reasons
+     - ``make coverage``
+   * - Runs
+     - 25 tests in ``c0z`` and ``c1x``, 30 passed and 20 listed as known
+       failures
+     - ``make coverage``
+
+The runs reach 754 of 762 lines (99.0%) and 281 of 286 branches (98.3%),
+with no exclusion (``make coverage``). The lines not reached are the
+row-limit reason of the window control, which ``osd_row_limit`` aims at and
+does not reach because of its known failure, the exhausted stop of the OSD
+order unit, which no top-level test aims at (the order unit testbench's
+``c1z-w`` runs do), and the default arms of two case statements. One else
+arm of the commit unit is not reached either.
 
 5.7 Not covered
 ---------------
