@@ -1153,9 +1153,9 @@ The runs reach 754 of 762 lines (99.0%) and 281 of 286 branches (98.3%),
 with no exclusion (``make coverage``). The lines not reached are the
 row-limit reason of the window control, which ``osd_row_limit`` aims at and
 does not reach because of its known failure, the exhausted stop of the OSD
-order unit, which no top-level test aims at (the order unit testbench's
-``c1z-w`` runs do), and the default arms of two case statements. One else
-arm of the commit unit is not reached either.
+order unit, which no top-level test aims at (the order unit testbench has
+a configuration, ``c1z-w``, written for it), and the default arms of two
+case statements. One else arm of the commit unit is not reached either.
 
 5.7 Not covered
 ---------------

@@ -431,7 +431,8 @@ def main():
         section, bad = plan_report(block, covers)
         lines += section + [""]
         if bad:
-            problems.append("%d cover points of the %s's plan are neither hit nor given a reason" % (len(bad), block))
+            problems.append("%d cover points of the %s's plan are neither hit nor given a reason" % (
+                len(bad), BLOCK_TITLES.get(block, block)))
     uncovered(tables, os.path.join(args.build, "uncovered.txt"))
 
     if args.report_only:
