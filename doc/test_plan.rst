@@ -1043,7 +1043,10 @@ The unit testbenches are given in the following table.
      - the register map at both codes and check types
 
 They are not part of ``make test``, because their builds would take the
-BP+OSD share of CI past its budget (section 5.6).
+BP+OSD share of CI past its budget. ``make -C dv/bposd/engine test`` took
+5.5 CPU-minutes for the first two of its four builds with their runs, and
+``make -C dv/bposd/osd all`` 3.9 CPU-minutes before its first three of nine
+builds had run, after which both were stopped.
 
 5.4 Measured targets
 --------------------
