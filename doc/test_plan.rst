@@ -1074,22 +1074,7 @@ Test                   Builds     Reason
                                   stimulus
 ``perf_latency``       ``c1z``,   no window at CODE 1 runs OSD to E_MAX, so the
                        ``c1x``    forced E_MAX windows of the target are missing
-``osd_limit_one``,     every      a BP step takes one cycle over its bound of
-``osd_consistent``,    build      ``limit * (W + 8)`` in the specification,
-``osd_inconsistent``,             section 6.2 (21 cycles against 20 at CODE 0, 15
-``osd_uncovered_k``,              against 14 at CODE 1), so the checker's
-``osd_row_limit``,                ``a_step_bound`` stops the test; tests at the
-``settings_at_start``,            reset ITER_LIMIT pass
-``register_access``,
-``reset_mid_stream``,
-``reset_one_cycle``,
-``counters_irq``
 ====================== ========== ==================================================
-
-Because these tests stop at their first window, the OSD paths and part of
-the register and reset paths are reached only by the tests that pass, and
-the coverage figures of section 5.6 are those of the current RTL with the
-listed failures in place.
 
 5.6 Coverage
 ------------
