@@ -1,7 +1,8 @@
 # Cunningham-QEC
 
-Cunningham-QEC holds two blocks of the control ASIC of a superconducting
-quantum computer, for one distance-17 rotated surface-code memory.
+Cunningham-QEC holds three blocks of the control ASIC of a superconducting
+quantum computer: two for one distance-17 rotated surface-code memory, and a
+decoder for bivariate-bicycle quantum LDPC memories.
 
 The decoder, `cq_decoder`, is a streaming parallel-window union-find decoder
 for one stabilizer type. It takes one 144-bit syndrome round per microsecond
@@ -14,6 +15,11 @@ The sequencer, `cq_sequencer`, runs the measurement schedule from a program,
 issues timed commands to the pulse and readout-trigger fabric, forms one
 syndrome round per readout for each of the two decoders, and joins their
 frames into one result per experiment (section Sequencer below).
+
+The BP+OSD decoder, `cq_bposd`, decodes one check type of a [[144,12,12]]
+bivariate-bicycle memory in sliding windows by belief propagation with an
+ordered-statistics fallback, with the stream and APB ports of `cq_decoder`
+(section BP+OSD decoder below).
 
 ## Decoder
 
@@ -113,18 +119,70 @@ no data corruption or hang.
 - Parameters for the patch size (`D` = 3, 5 or 17) and the feedline count
   (`NUM_FEEDLINES`).
 
+## BP+OSD decoder
+
+`cq_bposd` decodes one check type of a bivariate-bicycle quantum LDPC memory,
+by default the [[144,12,12]] gross code, in sliding windows of 12 rounds that
+commit 6. Each window runs normalized min-sum belief propagation with integer
+messages, one round of 72 check lanes per cycle, and a window on which BP
+does not converge falls back to ordered-statistics decoding of order zero
+over at most 128 candidate columns, eliminated in a 256-row Gauss-Jordan
+array of flops. It has the stream ports, reset and APB4 port of
+`cq_decoder`, sized for its code, and sends one frame delta over the 144
+data qubits and a status word with 12 logical flips per window.
+
+```
+ s_syn ─► ingest ─► syndrome ring ─► window control ─► BP engine ─────────────► commit ─► m_frame
+         (detectors,  (24 rounds)       (carry, budget)  (72 check lanes,   │      (frame delta,
+          protocol)                                       posterior RAM,    │       logicals, carry)
+                                                          check-state RAM)  │          ▲
+                                                                 │ not converged       │
+                                                                 ▼                      │
+                                                         OSD order ─► OSD eliminate ────┘
+                                                         (bins, row map) (Gauss-Jordan array)
+ s_apb ─► registers (LLRs, iterations, scale, OSD enable, status, errors, counters) ─► irq
+```
+
+### Features
+
+- The code as an elaboration parameter: [[144,12,12]] (`CODE = 0`) or
+  [[72,12,6]] (`CODE = 1`), Z or X checks (`CHECK_TYPE`), with the check
+  wiring as fixed cyclic shifts and a generated table of the 12 logical
+  operators (`rtl/gen_bp_logicals.py`).
+- Windows of W rounds committing C (12 and 6, or 6 and 3), a carry of the
+  committed measurement corrections into the next window, and exactly one
+  final window per experiment, which commits everything it holds.
+- Flooding min-sum with 8-bit posteriors, 5-bit messages, a run-time scale
+  of 1 to 1/2 and channel LLRs, bit-exact with the C++ reference model, and
+  a convergence test after every iteration.
+- OSD-0 over 16 reliability bins, with the candidate, row and examined
+  limits of the BP+OSD Decoder Specification, section 5, and every failure
+  marked on its segment with its reason, never silently wrong.
+- At most 1,400 cycles per window at the largest iteration limit (34 at
+  `CODE = 0`) with OSD running to its limit, so the stream of one round per
+  400 cycles is kept with `s_syn_tready` high.
+- The posterior and check-state RAMs on 51 ASAP7 1R1W register-file macros;
+  the row map and the elimination array in flops.
+- Registers for the LLRs, the iteration limit, the scale and the OSD enable,
+  sampled at each window's start, sticky errors with an interrupt, and
+  counters of windows, convergence, OSD runs and failures by reason,
+  invalid segments, iterations and rounds (`include/cq_bp_regs.h`).
+
 ## Documents
 
 | Document | Contents |
 |---|---|
 | `doc/interface.rst` | the decoder's ports, stream and frame formats, registers, reset |
 | `doc/specification.rst` | the decoder's geometry, windows, growth, peeling, slots, unit interfaces, RAM map and access schedule, cycle budget |
-| `doc/test_plan.rst` | features, tests and cover points of both blocks |
+| `doc/test_plan.rst` | features, tests and cover points of the three blocks |
 | `doc/design_review.rst` | review findings, fixes and the tests that cover them |
 | `include/cq_regs.h` | register header for software |
 | `doc/sequencer_interface.rst` | the sequencer's ports, command, result-beat and result formats, registers, reset |
 | `doc/sequencer_specification.rst` | the sequencer's program semantics and timing, queue, collection, formation, credit, frames and results, abort and errors, unit interfaces |
 | `include/cq_seq_regs.h` | the sequencer's register header for software, with instruction and stream fields |
+| `doc/bposd_interface.rst` | the BP+OSD decoder's ports, beat formats, registers, reset |
+| `doc/bposd_specification.rst` | the BP+OSD decoder's code and wiring, windows and carry, integer min-sum, OSD-0, outcomes, cycle budget, unit interfaces, errors |
+| `include/cq_bp_regs.h` | the BP+OSD decoder's register header for software, with the status-beat fields |
 | `tools/README.rst` | tool versions and the tool that runs each step |
 
 ## Building and testing
