@@ -48,6 +48,14 @@ SEQ_PREFIX = "cq_seq_"
 SEQ_TOP = "cq_sequencer"
 SEQ_TEST = "seq_d17_all"
 
+# BP+OSD units run against its top-level testbench in the CODE 1 build with Z
+# checks, the quickest to build, and are linted in that build only. A row on
+# a path that only CODE 0 reaches names bp_c0z_all in its test column instead.
+BP_PREFIXES = ("cq_bp_", "cq_osd_")
+BP_TOP = "cq_bposd"
+BP_TEST = "bp_c1z_all"
+BP_LINT = ["--top-module", BP_TOP, "-GCODE=1", "-f", "rtl/cq_bposd.f"]
+
 # A unit gives at most this many rows, counted over the whole table, so the
 # draw spreads. A draw over few units can raise it (--max-per-unit).
 MAX_PER_UNIT = 3
@@ -570,9 +578,15 @@ def sequencer_unit(unit):
     return unit.startswith(SEQ_PREFIX) or unit == SEQ_TOP
 
 
+def bposd_unit(unit):
+    return unit.startswith(BP_PREFIXES) or unit == BP_TOP
+
+
 def test_of(unit):
     if sequencer_unit(unit):
         return SEQ_TEST
+    if bposd_unit(unit):
+        return BP_TEST
     return ENGINE_TEST if unit in ENGINE_UNITS else TOP_TEST
 
 
@@ -580,6 +594,8 @@ def lint_top(unit):
     """Top, file list and parameters that elaborate the unit."""
     if sequencer_unit(unit):
         return ["--top-module", SEQ_TOP, "-f", "rtl/cq_sequencer.f"]
+    if bposd_unit(unit):
+        return BP_LINT
     return ["--top-module", "cq_decoder", "-GD=5", "-f", "rtl/cq_decoder.f"]
 
 
@@ -624,6 +640,33 @@ def read_table(path):
     return rows
 
 
+def lint_operators(candidate, args):
+    """Choices, operators in the order they are tried, and whether each elaborates.
+
+    Expression faults come first, stuck values only where none applies."""
+    label = args.label
+    choices = dict(candidate.mutants())
+    operators = shuffle(sorted(choices), args.seed, "%s/%s" % (label, candidate.key))
+    operators = [name for name in operators if name not in STUCK] + [name for name in operators if name in STUCK]
+
+    def lint(name):
+        return builds(candidate.path, candidate.number, candidate.unit, choices[name])
+
+    # Lines linted ahead already keep the cores busy, so their operators are
+    # tried one at a time up to the first that elaborates
+    if args.lookahead > 1:
+        results = []
+        for name in operators:
+            results.append(lint(name))
+            if results[-1]:
+                break
+        return choices, operators, results
+    workers = args.jobs if args.jobs > 0 else len(operators)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        results = list(pool.map(lint, operators))
+    return choices, operators, results
+
+
 def format_row(row):
     return "\t".join(str(row[column]) for column in COLUMNS)
 
@@ -638,6 +681,7 @@ def main():
     parser.add_argument("--units", default="", help="comma separated units to draw from, all when empty")
     parser.add_argument("--max-per-unit", type=int, default=MAX_PER_UNIT, help="rows a unit may hold in the table")
     parser.add_argument("--jobs", type=int, default=0, help="lint runs at once, one per operator when 0")
+    parser.add_argument("--lookahead", type=int, default=1, help="lines linted at once, ahead of the draw")
     args = parser.parse_args()
     only_units = {name for name in args.units.split(",") if name}
 
@@ -668,6 +712,7 @@ def main():
         with open(args.table) as handle:
             draw_number = 1 + sum(1 for text in handle if text.startswith("# draw "))
     label = "draw%d" % draw_number
+    args.label = label
 
     # Shuffled lines of each class
     by_key = {candidate.key: candidate for candidate in candidates if candidate.key not in taken}
@@ -680,27 +725,22 @@ def main():
         keys = sorted(key for key, candidate in by_key.items() if candidate.klass == klass)
         order = shuffle(keys, args.seed, "%s/%s" % (label, klass))
         count = 0
-        for key in order:
+        ahead = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.lookahead))
+        pending = {}
+        for position, key in enumerate(order):
             if count == want[klass]:
                 break
             candidate = by_key[key]
             if per_unit.get(candidate.unit, 0) >= args.max_per_unit:
                 continue
-            # Expression faults first, stuck values only where none applies
-            choices = dict(candidate.mutants())
-            operators = shuffle(sorted(choices), args.seed, "%s/%s" % (label, key))
-            operators = [name for name in operators if name not in STUCK] + [
-                name for name in operators if name in STUCK
-            ]
+
+            # The next lines are linted ahead; a line that is then passed over
+            # only costs its lint, so the draw is the same as one at a time
+            for later in order[position : position + max(1, args.lookahead)]:
+                if later not in pending and per_unit.get(by_key[later].unit, 0) < args.max_per_unit:
+                    pending[later] = ahead.submit(lint_operators, by_key[later], args)
+            choices, operators, results = pending.pop(key).result()
             chosen = None
-            workers = args.jobs if args.jobs > 0 else len(operators)
-            with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-                results = list(
-                    pool.map(
-                        lambda name: builds(candidate.path, candidate.number, candidate.unit, choices[name]),
-                        operators,
-                    )
-                )
             for name, ok in zip(operators, results):
                 if ok:
                     chosen = name
@@ -711,6 +751,9 @@ def main():
             per_unit[candidate.unit] = per_unit.get(candidate.unit, 0) + 1
             picked.append((candidate, chosen, choices[chosen]))
             count += 1
+        for future in pending.values():
+            future.cancel()
+        ahead.shutdown(wait=True)
         if count < want[klass]:
             print("error: only %d %s lines could be drawn" % (count, klass))
             return 1
