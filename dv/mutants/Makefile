@@ -11,7 +11,7 @@ PYTHON       ?= python3
 MUTANT_JOBS  ?= $(shell nproc)
 # Units whose rows run, all of them when empty
 MUTANT_UNITS ?=
-# Block whose rows run (decoder or sequencer), both when empty
+# Block whose rows run (decoder, sequencer or bposd), all when empty
 MUTANT_BLOCK ?=
 DRAW_ARGS    ?=
 

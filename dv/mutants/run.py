@@ -7,7 +7,9 @@ copy, by a mismatch, the cycle watchdog, a bound assertion or a crash. A build
 error and a wall-clock time-out are no kill. The test column may name several
 runs joined by + (top_d5z_all+top_d5x_all); any one of them kills the row, each
 judged against its own baseline, and they run in table order. Sequencer rows
-(seq_d17_all) build through dv/seq/Makefile, the decoder's through dv/Makefile.
+(seq_d17_all) build through dv/seq/Makefile, BP+OSD rows (bp_c1z_all, or
+bp_c1z_NAME for one test) through dv/bposd/Makefile, the decoder's through
+dv/Makefile.
 The kill column names the test that killed the row on its last recorded run,
 as RUN:TEST. That test runs first and alone, and only when it does not kill
 does the whole run follow, which stops at its first failing test. The baseline
@@ -31,6 +33,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 DV_MAKEFILE = os.path.join(ROOT, "dv", "Makefile")
 SEQ_MAKEFILE = os.path.join(ROOT, "dv", "seq", "Makefile")
+BP_MAKEFILE = os.path.join(ROOT, "dv", "bposd", "Makefile")
 MUTANTS_DIR = os.path.join(ROOT, "dv", "mutants")
 
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "waiver", "kill"]
@@ -40,10 +43,14 @@ KINDS = {
     "top": (DV_MAKEFILE, "dv", "top_%s/Vcq_decoder"),
     "engine": (DV_MAKEFILE, "dv", "engine_%s/Vcq_cluster_engine"),
     "seq": (SEQ_MAKEFILE, "dv", "rtl/Vcq_sequencer"),
+    "bp": (BP_MAKEFILE, "dv", "%s/Vcq_bposd"),
 }
 
 # dv/seq/Makefile builds the sequencer at its shipped size only.
 SEQ_CONFIGS = {"d17"}
+
+# dv/bposd/Makefile builds each code (c0, c1) with each check type (z, x).
+BP_CONFIGS = {"c0z", "c0x", "c1z", "c1x"}
 
 # Options of the copies' builds, which run few tests each. Modules are kept
 # apart and their files are not grouped, so a one-line fault changes only its
@@ -55,12 +62,13 @@ COPY_VFLAGS = ' -fno-inline --output-groups 0 -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_
 
 # Logs of make test that serve as the baseline of a run, under build/
 SHARED_LOGS = {"seq_d17_all": "seq/logs/run_d17.log"}
+SHARED_LOGS.update({"bp_%s_all" % config: "bposd/logs/run_%s.log" % config for config in BP_CONFIGS})
 KILLS = os.path.join(WORK, "kills.tsv")
-SHARED = {"top": "build/dv", "engine": "build/dv", "seq": "build/seq"}
+SHARED = {"top": "build/dv", "engine": "build/dv", "seq": "build/seq", "bp": "build/bposd"}
 
 # Unit name prefixes of each block, for --block; a unit that matches none is
 # the decoder's
-BLOCK_UNITS = {"sequencer": ("cq_seq_", "cq_sequencer")}
+BLOCK_UNITS = {"sequencer": ("cq_seq_", "cq_sequencer"), "bposd": ("cq_bp_", "cq_osd_", "cq_bposd")}
 BLOCKS = ("decoder",) + tuple(BLOCK_UNITS)
 
 RESULT_LINE = re.compile(r"^(PASS|FAIL) (\S+)")
@@ -119,6 +127,8 @@ def split_test(name):
         raise SystemExit("error: test %s is not KIND_CONFIG_TEST" % name)
     if parts[0] == "seq" and parts[1] not in SEQ_CONFIGS:
         raise SystemExit("error: test %s: the sequencer builds as %s only" % (name, ", ".join(sorted(SEQ_CONFIGS))))
+    if parts[0] == "bp" and parts[1] not in BP_CONFIGS:
+        raise SystemExit("error: test %s: BP+OSD builds are %s" % (name, ", ".join(sorted(BP_CONFIGS))))
     return parts[0], parts[1], parts[2]
 
 
@@ -590,6 +600,13 @@ def main():
             return 1
         print("row %s applied to %s" % (args.only, os.path.join(args.apply_to, rows[0]["file"])))
         return 0
+
+    # The copies share the compiler cache of make mutants when run.py is run
+    # on its own.
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
+        os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+        os.environ.setdefault("CCACHE_BASEDIR", ROOT)
 
     begin = time.time()
     for tool in ("make", "verilator"):
