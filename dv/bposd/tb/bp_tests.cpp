@@ -730,6 +730,43 @@ bool test_register_errors(const Options& options) {
   return finish(bench, "register_errors");
 }
 
+// STATUS ring occupancy while rounds wait, before any window starts and with
+// the ring full behind a held m_frame
+bool test_status_ring(const Options& options) {
+  uint64_t seed = seed_of(options, 2101);
+  Bench bench(options, seed);
+  bench.reset(3);
+  int W = bench.W();
+  int ring = W + 2 * bench.C();
+  uint32_t mask = bpreg::kStatusRingMask;
+
+  // Paced rounds: window 0 cannot start before round W - 1, so every
+  // accepted round is still in the ring
+  bench.add_experiment(cqbp::make_experiment(bench.build(), 3 * W, 0.01, 0.01, seed * 100), kPaced);
+  for (int beat = 0; beat < W - 1; ++beat) {
+    uint32_t value = static_cast<uint32_t>(beat + 1) << bpreg::kStatusRingShift;
+    bench.at_accept(beat, [&bench, mask, value, beat] {
+      bench.apb_expect(bpreg::kStatus, mask, value, "STATUS ring after round " + std::to_string(beat));
+    });
+  }
+
+  // Back to back behind a held m_frame until s_syn stalls on a full ring
+  bench.add_experiment(cqbp::make_experiment(bench.build(), 3 * W, 0.01, 0.01, seed * 100 + 1), 0);
+  bench.hold_output(true);
+  int target = bench.planned_beats();
+  bench.run_until([&] { return bench.syn_stall_cycles() > 1000 || bench.accepted_beats() == target; }, 400000,
+                  "the ring to fill");
+  if (stimulus(bench, bench.syn_stall_cycles() > 1000 && bench.segments_received() == 0,
+               "s_syn stalled while m_frame is held")) {
+    bench.apb_expect(bpreg::kStatus, mask, static_cast<uint32_t>(ring) << bpreg::kStatusRingShift,
+                     "STATUS ring when full");
+    bench.run_apb();
+  }
+  bench.hold_output(false);
+  bench.run(400000);
+  return finish(bench, "status_ring");
+}
+
 // ============================================================================
 // Reset and enable
 // ============================================================================
@@ -953,6 +990,7 @@ void register_tests() {
   registry.push_back({"register_reset", test_register_reset, "default"});
   registry.push_back({"register_access", test_register_access, "default"});
   registry.push_back({"register_errors", test_register_errors, "default"});
+  registry.push_back({"status_ring", test_status_ring, "default"});
   registry.push_back({"reset_mid_stream", test_reset_mid_stream, "default"});
   registry.push_back({"reset_one_cycle", test_reset_one_cycle, "default"});
   registry.push_back({"enable_toggle", test_enable_toggle, "default"});
