@@ -103,8 +103,10 @@ done
   "${original_files[@]}" > reference.log 2>&1 \
   || { tail -n 20 reference.log; echo "mutant_equiv.sh: reference of $top failed" >&2; exit 1; }
 
-# Names in use are expected. Anything else would need a don't-care.
-findings=$(grep -vE '^(wire|memory|module|file|box) ' in/reference.findings)
+# Names in use are expected, and so is an x of the reference, because the
+# rtl check runs with golden_x: free and must hold for every value of it.
+# Anything else would need a don't-care.
+findings=$(grep -vE '^(wire|memory|module|file|box|x) ' in/reference.findings)
 if [ -n "$findings" ]; then
   echo "$findings"
   echo "mutant_equiv.sh: the reference of $top has findings" >&2
