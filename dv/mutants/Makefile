@@ -37,13 +37,17 @@ mutants-draw:
 # The row is applied to a copy of rtl/, and the unit is proved equal to the
 # original for each parameter set (one a word, commas between values).
 # run.py runs these targets for rows whose waiver column names them.
-EQUIV_ROWS        := m61
+EQUIV_ROWS        := m61 m68
 EQUIV_WORK        := $(ROOT)/build/mutants/equiv
 
 EQUIV_UNIT_m61    := cq_seq_parity
 EQUIV_SOURCES_m61 := rtl/cq_seq_parity.v
 EQUIV_PARAMS_m61  := D=17,CHECK_TYPE=0 D=17,CHECK_TYPE=1 D=5,CHECK_TYPE=0 D=5,CHECK_TYPE=1 \
                      D=3,CHECK_TYPE=0 D=3,CHECK_TYPE=1
+
+EQUIV_UNIT_m68    := cq_osd_elim
+EQUIV_SOURCES_m68 := rtl/cq_osd_elim.v
+EQUIV_PARAMS_m68  := CODE=1 CODE=0
 
 .PHONY: $(EQUIV_ROWS:%=equiv-%)
 
