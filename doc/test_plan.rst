@@ -295,7 +295,7 @@ held the value for six cycles, because the block may show an event up to six
 cycles after it. The closing reads of every test, taken with the block idle,
 compare every register, counter, ERRORS bit and snapshot word exactly.
 
-The testbench and the model are built for four configurations, given in
+The testbench and the model are built for three configurations, given in
 the following table. The tests are written for any distance, so every build
 runs the same list, except ``time_wrap``, which needs a time that starts
 near the wrap, and ``small_fields``, which needs index and QID bits that
@@ -307,14 +307,13 @@ Build        Parameters                            Tests
 ``d17``      ``D = 17``                            every test but ``time_wrap``
                                                    and ``small_fields``
 ``d3``       ``D = 3`` (``SMALL_DS``)              every test but ``time_wrap``
-``d5``       ``D = 5`` (``SMALL_DS``)              every test but ``time_wrap``
 ``wrap``     ``D = 17``, ``TIME_RESET`` 6,000      every test but
              cycles before 2^48                    ``small_fields``
 ============ ===================================== ==============================
 
 In the wrap build the time wraps 6,000 cycles after every reset, so every
 test program crosses the wrap. The ``RTL_BUILDS`` variable of the makefile
-names the builds that run on the RTL (all four by default), and the
+names the builds that run on the RTL (all three by default), and the
 others run against the model alone.
 
 The agents are a readout fabric, two decoder stand-ins, an APB master and a
@@ -647,8 +646,8 @@ Verilator's line and user coverage: this testbench at ``D = 17``, which
 runs all of its tests in one process, and the system testbench
 (``dv/system``), which runs the cases of its ``test`` target. The stream and
 burst runs are left out, because they reached no line, branch or cover
-point beyond these and take the longest. The ``d3``, ``d5`` and ``wrap``
-builds of this testbench are not measured. The sequencer's data is
+point beyond these and take the longest. The ``d3`` and ``wrap`` builds
+of this testbench are not measured. The sequencer's data is
 merged apart from the decoder's, and the report gives each block's figures
 in sections of their own. The target is 90% of lines and 90% of branches
 (arms of an if, else or case). A line that no test can reach is listed in
@@ -829,4 +828,7 @@ The following are not covered by this testbench:
   section 10, which are not measured here;
 - ``NUM_FEEDLINES`` other than 80, and a program that runs past address
   1,023;
-- counter wrap at 32 bits.
+- counter wrap at 32 bits;
+- ``D = 5``, which runs only by hand
+  (``make -C dv/seq test SMALL_DS=5 RTL_BUILDS=d5 MODEL_BUILDS=``, 66
+  passed on the RTL).

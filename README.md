@@ -162,7 +162,7 @@ following table.
 | Step | Share | Waits for | What it runs |
 |---|---|---|---|
 | `test-dv` | 8 | | `make -C dv test`: seven top-level builds, four of them with line coverage and the cover points (`COVERAGE_CONFIGS`), three engine-slice builds, two builds by the simulator, the RAM-view test, and every run of the table `RUNS` |
-| `test-dv_seq` | 2 | | `make -C dv/seq test`: the sequencer's testbench at `D = 17` with coverage, at `D = 3` and 5, and across the time wrap |
+| `test-dv_seq` | 2 | | `make -C dv/seq test`: the sequencer's testbench at `D = 17` with coverage, at `D = 3`, and across the time wrap |
 | `test-dv_system` | 2 | | `make -C dv/system test`: one build of the system with coverage, which runs the 17 cases |
 | `mutants` | 8 | `test-dv`, `test-dv_seq` | `make mutants`: every row of the mutant table |
 | `formal` | 2 | | `make formal`: every proof and cover of `formal/Makefile` |
@@ -220,7 +220,7 @@ built on the decoder's model, and the checkers of `dv/seq/checkers/`. The
 system testbench connects the sequencer to two decoders at `D = 17`
 (Z and X checks) and checks every command cycle, every round into each
 decoder, every frame and every result against the models. The sequencer's
-testbench runs four builds in `make test`: `D = 17`, `D = 3`, `D = 5`, and
+testbench runs three builds in `make test`: `D = 17`, `D = 3`, and
 `D = 17` with the time count starting 6,000 cycles before its wrap.
 
 The decoder is past 40,000 cells, so `make pnr` lays it out unit by unit at
@@ -426,8 +426,11 @@ or a step not yet built.
 - A program time left behind `now` for more than 2^47 cycles by an idle
   core is handled by a flag that is covered by reasoning only, because no
   simulation runs that long.
-- The simulator's own build of the sequencer's testbench runs at `D = 17`
-  only.
+- The sequencer's `D = 5` build passes its testbench (66 tests in the
+  two-core CI run of section CI steps, and by hand with
+  `make -C dv/seq test SMALL_DS=5 RTL_BUILDS=d5 MODEL_BUILDS=`), but is not
+  part of `make test`, because CI on two cores is over its time aim. The
+  simulator's own build of the sequencer's testbench runs at `D = 17` only.
 - Active reset by CPLAY on the previous round's result works only with
   rounds longer than the spread of the readout latency. The latest-result
   table keeps one result per qubit, so a condition on a round is known only
