@@ -15,9 +15,12 @@ JOBS      ?= $(shell nproc)
 MAKEFLAGS += --jobs=$(JOBS) --no-print-directory
 
 # The harness compiles at -O2 for any host, so -march=native is never given.
+# Verilator's slow code (construction, initial and settle) runs once and is
+# compiled at -O0. The -O2 goes in OPT_FAST, not in -CFLAGS, which would
+# override OPT_SLOW; only the simulator's builds take it in -CFLAGS.
 CXX_OPT   := -O2
 VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
-             --build-jobs 4 -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)"
+             --build-jobs 4 -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(CXX_OPT)"
 RUN_FLAGS := +verilator+rand+reset+2 +cases=$(DV_DIR)/tests/cases
 
 # ----------------------------------------------------------------------------
@@ -58,7 +61,7 @@ cfg_r   = $(if $(findstring -r16,$(1)),16,8)
 define cfg_flags
 -GD=$(call cfg_d,$(1)) -GCHECK_TYPE=$(call cfg_ct,$(1)) -GMAX_DEFECTS=$(call cfg_m,$(1)) \
   $(if $(filter engine,$(2)),,-GNUM_ENGINES=$(call cfg_e,$(1)) -GRING_SLOTS=$(call cfg_r,$(1))) \
-  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_D=$(call cfg_d,$(1)) -DCQ_CHECK_TYPE=$(call cfg_ct,$(1)) \
+  -CFLAGS "-std=c++17 $(CXX_INCLUDES) -DCQ_D=$(call cfg_d,$(1)) -DCQ_CHECK_TYPE=$(call cfg_ct,$(1)) \
   -DCQ_MAX_DEFECTS=$(call cfg_m,$(1)) -DCQ_NUM_ENGINES=$(call cfg_e,$(1)) -DCQ_RING_SLOTS=$(call cfg_r,$(1))"
 endef
 
@@ -97,7 +100,7 @@ define sim_build
 $(call SIM_BIN,$(1)): $(RTL_LIST) $$(RTL_FILES) $$(CHECKERS) $(TB_SRCS) $(TB_HDRS) $$(MODEL_SRCS) $$(MODEL_HDRS)
 	@mkdir -p $(BUILD)/sim_$(1)
 	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) --top-module cq_decoder --Mdir $(BUILD)/sim_$(1) \
-	  $(call cfg_flags,$(1)) -f $(RTL_LIST) $$(CHECKERS) $(TB_SRCS) $$(MODEL_SRCS) \
+	  -CFLAGS $(CXX_OPT) $(call cfg_flags,$(1)) -f $(RTL_LIST) $$(CHECKERS) $(TB_SRCS) $$(MODEL_SRCS) \
 	  > $(BUILD)/sim_$(1).build.log 2>&1 || (tail -40 $(BUILD)/sim_$(1).build.log; exit 1)
 endef
 
@@ -254,7 +257,7 @@ SIM_DIR  := $(BUILD)/sim_$(SIM_CFG)
 test-sim:
 	@mkdir -p $(SIM_DIR)
 	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) --top-module cq_decoder --Mdir $(SIM_DIR) \
-	  $(call cfg_flags,$(SIM_CFG),top) -f $(RTL_LIST) $(CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
+	  -CFLAGS $(CXX_OPT) $(call cfg_flags,$(SIM_CFG),top) -f $(RTL_LIST) $(CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
 	  > $(SIM_DIR)/build.log 2>&1 || (tail -40 $(SIM_DIR)/build.log; exit 1)
 	cd $(SIM_DIR) && $(SIM_DIR)/Vcq_decoder $(RUN_FLAGS) +test=$(SIM_TEST) $(SEED_ARG) $(EXTRA) > $(SIM_DIR)/run.log 2>&1; \
 	  echo "exit $$?" >> $(SIM_DIR)/run.log

@@ -45,11 +45,11 @@ KINDS = {
 # dv/seq/Makefile builds the sequencer at its shipped size only.
 SEQ_CONFIGS = {"d17"}
 
-# Options of the copies' builds, which run few tests each. Modules are kept
-# apart and their files are not grouped, so a one-line fault changes only its
-# own module's files and the compiler cache serves the rest. The precompiled
-# header is left out because it is rebuilt in every copy and would defeat the
-# cache.
+# Options of the copies' builds, which run few tests each: fast code at -O1
+# and slow code at the makefiles' -O0. Modules are kept apart and their files
+# are not grouped, so a one-line fault changes only its own module's files
+# and the compiler cache serves the rest. The precompiled header is left out
+# because it is rebuilt in every copy and would defeat the cache.
 COPY_OPT = "-O1"
 COPY_VFLAGS = ' -fno-inline --output-groups 0 -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW="'
 
@@ -625,7 +625,7 @@ def main():
         run_flags[kind] = make_variable("RUN_FLAGS", makefile)
         full_vflags[kind] = make_variable("VFLAGS", makefile)
         vflags[kind] = re.sub(r"--build-jobs\s+\d+", "--build-jobs 1", full_vflags[kind])
-        vflags[kind] = re.sub(r"\bOPT_(FAST|SLOW|GLOBAL)=[^\s\"']+", lambda m: "OPT_%s=%s" % (m.group(1), COPY_OPT), vflags[kind])
+        vflags[kind] = re.sub(r"\bOPT_(FAST|GLOBAL)=[^\s\"']+", lambda m: "OPT_%s=%s" % (m.group(1), COPY_OPT), vflags[kind])
         vflags[kind] += COPY_VFLAGS
     os.makedirs(WORK, exist_ok=True)
 

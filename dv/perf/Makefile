@@ -15,10 +15,11 @@ VERILATOR ?= verilator
 JOBS      ?= $(shell nproc)
 MAKEFLAGS += --jobs=$(JOBS) --no-print-directory
 
-# The same options as the testbench build, so -march=native is never given.
+# The same options as the testbench build, so -march=native is never given,
+# and the slow code is compiled at -O0 (dv/Makefile).
 CXX_OPT   := -O2
 VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
-             --build-jobs 4 -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)"
+             --build-jobs 4 -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(CXX_OPT)"
 RUN_FLAGS := +verilator+rand+reset+2
 
 # ----------------------------------------------------------------------------
@@ -36,7 +37,7 @@ CXX_INCLUDES := -I$(DV_DIR)/model -I$(DV_DIR)/tb -I$(ROOT)/include
 # Product build: D = 17, Z checks, four engines, eight ring slots
 PARAMS       := -GD=17 -GCHECK_TYPE=0 -GMAX_DEFECTS=1024 -GNUM_ENGINES=4 -GRING_SLOTS=8
 DEFINES      := -DCQ_D=17 -DCQ_CHECK_TYPE=0 -DCQ_MAX_DEFECTS=1024 -DCQ_NUM_ENGINES=4 -DCQ_RING_SLOTS=8
-CFG_FLAGS    := $(PARAMS) -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) $(DEFINES)"
+CFG_FLAGS    := $(PARAMS) -CFLAGS "-std=c++17 $(CXX_INCLUDES) $(DEFINES)"
 
 PERF_BIN     := $(BUILD)/top_d17z/Vcq_decoder
 
@@ -101,7 +102,7 @@ SIM_DIR         := $(BUILD)/sim_d17z
 perf-sim:
 	@mkdir -p $(SIM_DIR)
 	cd $(ROOT) && $(SIM_VERILATE) $(VFLAGS) --top-module cq_decoder --Mdir $(SIM_DIR) \
-	  $(CFG_FLAGS) -f $(RTL_LIST) $(CHECKERS) $(PERF_SRCS) $(MODEL_SRCS) \
+	  -CFLAGS $(CXX_OPT) $(CFG_FLAGS) -f $(RTL_LIST) $(CHECKERS) $(PERF_SRCS) $(MODEL_SRCS) \
 	  > $(SIM_DIR)/build.log 2>&1 || (tail -40 $(SIM_DIR)/build.log; exit 1)
 	cd $(SIM_DIR) && $(SIM_DIR)/Vcq_decoder $(RUN_FLAGS) +test=$(SIM_MEASUREMENT) $(SEED_ARG) $(EXTRA) \
 	  > $(SIM_DIR)/run.log 2>&1; echo "exit $$?" >> $(SIM_DIR)/run.log

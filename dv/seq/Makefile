@@ -17,9 +17,12 @@ CXX       ?= g++
 JOBS      ?= 3
 
 # The harness compiles at -O2 for any host, so -march=native is never given.
+# Verilator's slow code (construction, initial and settle) runs once and is
+# compiled at -O0. The -O2 goes in OPT_FAST, not in -CFLAGS, which would
+# override OPT_SLOW; only the simulator's builds take it in -CFLAGS.
 CXX_OPT   := -O2
 VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
-             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)"
+             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(CXX_OPT)"
 RUN_FLAGS := +verilator+rand+reset+2
 
 TEST  ?= all
@@ -106,7 +109,7 @@ $(call rtl_bin,$(1)): $(RTL_DEPS) $(if $(call build_coverage,$(1)),$(COVERAGE_DU
 	@mkdir -p $(BUILD)/$($(1)_DIR)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(call build_coverage,$(1)) $($(1)_FLAGS) --top-module cq_sequencer \
 	  --Mdir $(BUILD)/$($(1)_DIR) \
-	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SEQ_RTL $($(1)_DEFINES)" \
+	  -CFLAGS "-std=c++17 $(CXX_INCLUDES) -DCQ_SEQ_RTL $($(1)_DEFINES)" \
 	  $(RTL_ARGS) $(CHECKERS) $(TB_SRCS) $(SEQ_MODEL_SRCS) $(DEC_MODEL_SRCS) \
 	  > $(BUILD)/$(1).build.log 2>&1 || (tail -40 $(BUILD)/$(1).build.log; exit 1)
 endef

@@ -16,9 +16,12 @@ JOBS      ?= 3
 MAKEFLAGS += --jobs=$(JOBS) --no-print-directory
 
 # The harness compiles at -O2 for any host, so -march=native is never given.
+# Verilator's slow code (construction, initial and settle) runs once and is
+# compiled at -O0. The -O2 goes in OPT_FAST, not in -CFLAGS, which would
+# override OPT_SLOW; only the simulator's builds take it in -CFLAGS.
 CXX_OPT   := -O2
 VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
-             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O1 OPT_GLOBAL=$(CXX_OPT)"
+             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(CXX_OPT)"
 RUN_FLAGS := +verilator+rand+reset+2
 
 SEED_ARG   = $(if $(SEED),+seed=$(SEED))
@@ -69,7 +72,7 @@ $(SYS_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_L
             $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(BUILD)/top
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(COVERAGE_VFLAGS) --top-module cq_system_top --Mdir $(BUILD)/top \
-	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_SYSTEM_SEQ_RTL" \
+	  -CFLAGS "-std=c++17 $(CXX_INCLUDES) -DCQ_SYSTEM_SEQ_RTL" \
 	  -f $(SYS_LIST) $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
 	  > $(BUILD)/top.build.log 2>&1 || (tail -40 $(BUILD)/top.build.log; exit 1)
 
@@ -88,7 +91,7 @@ $(PAIR_BIN): $(call list_files,$(DEC_LIST)) $(SYS_DIR)/cq_system_pair.sv $(DEC_C
              $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(BUILD)/pair
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --top-module cq_system_pair --Mdir $(BUILD)/pair \
-	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES)" \
+	  -CFLAGS "-std=c++17 $(CXX_INCLUDES)" \
 	  -f $(DEC_LIST) $(SYS_DIR)/cq_system_pair.sv $(DEC_CHECKERS) $(TB_SRCS) $(MODEL_SRCS) \
 	  > $(BUILD)/pair.build.log 2>&1 || (tail -40 $(BUILD)/pair.build.log; exit 1)
 
