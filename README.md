@@ -194,6 +194,53 @@ the tests that pass on the unchanged RTL, is read from the logs of
 `make test` when they are newer than their binaries, and made by the
 testbench makefiles otherwise.
 
+The testbench builds compile the harness, the models and Verilator's fast
+code at `-O2` (`OPT_FAST`), and Verilator's slow code (construction,
+initial and settle), which runs once, at `-O0` (`OPT_SLOW`). The `-O2` was
+given in `-CFLAGS` before, which comes later on the compile line and so
+built the slow code at `-O2` as well. The slow half of the system build,
+which holds the coverage points' set-up, took 25 s of CPU time at `-O0`,
+520 s at `-O1` and 619 s at `-O2`, compiled side by side on a machine
+shared with other work. The compiler cache is kept in `build/ccache`.
+
+Each proof keeps the engine that it had. The longest were timed with other
+engines side by side on a machine shared with other work: the dispatcher's
+bounded proof at depth 30 and the engine's at depth 48 with smtbmc and
+yices, boolector or bitwuzla and with btormc, and the engine's cover at
+depth 52 with smtbmc and boolector or bitwuzla and with btormc. None of
+those ended within 900 s, where `abc bmc3` ended the bounded proofs in 111
+to 178 s and smtbmc with yices the cover in 495 s. The dispatcher's cover
+at depth 28 took 239 s with yices and 231 s with btormc, a difference
+within the spread of that machine, so it stays on yices. The other proofs
+were not timed with other engines.
+
+`.ci/run` was timed on a clean clone with an empty HOME, held to two cores
+(`taskset -c 0,1`, so `nproc` gives 2), at commit 3ba2c23. The clone was
+moved on to commit c6808fd (the mutant copies' options and the coverage
+report's tables) before the mutant and coverage steps started, and no step
+that had started read a file that this changed. The later commits (the
+testbench builds' slow code at `-O0`, the kill column from this run's
+mutants, and the sequencer's `D = 5` build left out of `make test`) were
+not timed on two cores. Each step's wall clock time is given in the
+following table, from the lines that `make ci` prints as the steps end.
+The run was cut off at 121:30, before lint, the decoder's measured targets
+and its model tests had ended, so its step table and closing lines are
+missing. The eight-core column is left for a later measurement.
+
+| Step | Start | Wall clock, 2 cores | Result | Wall clock, 8 cores |
+|---|---|---|---|---|
+| `test-dv` | 0:00 | 35:17 | passed, 195 runs | to be measured |
+| `test-dv_seq` | 0:00 | 23:51 | passed, 263 runs (with `D = 5`) | to be measured |
+| `test-dv_system` | 23:51 | 58:29 | passed, 17 cases | to be measured |
+| `mutants` | 35:17 | 74:41 | passed, 57 killed, 1 proved equivalent, 2 waived | to be measured |
+| `formal` | 82:20 | 37:22 | passed, 42 proofs and covers | to be measured |
+| `coverage` | 119:38 | 0:08 | passed, decoder 99.1% of lines and 98.6% of branches, sequencer 100.0% and 100.0%, cover points 64 of 65 and 94 of 96 | to be measured |
+| `test-dv_seq_model` | 119:46 | 0:18 | passed | to be measured |
+| `lint` | 109:58 | not ended at 121:30 | | to be measured |
+| `test-dv_perf` | 109:58 | not ended at 121:30 | | to be measured |
+| `test-dv_model` | 119:42 | not ended at 121:30 | | to be measured |
+| `make ci` | | more than 121:30 | every step that ended passed | to be measured |
+
 A third block joins through lists, with no new rules:
 
 - `LINT_BLOCKS` and the block's `_TOP`, `_LIST`, `_ASAP7_LIST`, `_BUILDS`,
@@ -438,11 +485,17 @@ or a step not yet built.
   for the same ancilla. With a latency of 200 to 800 cycles and 400-cycle
   rounds, 2,206 of 2,304 such CPLAYs were dropped as feedback late, as the
   model predicts, so the system case `active_reset` uses 1,200-cycle rounds.
-- `make ci` for both blocks took 39 minutes on an 8-core machine
-  (`.ci/run` on a clean clone with an empty HOME, steps side by side),
-  against the 30-minute aim. The mutant step is the longest at 32 minutes
-  and the coverage step takes 23. On a 2-core machine the steps run with
-  one job each and are expected to take well over an hour, which was not
+- CI does not fit a two-core machine. `.ci/run` held to two cores had not
+  ended after 121.5 minutes (table in section CI steps), against the aim
+  of 80 minutes and the limit of 120, although every step that had ended
+  passed. Every check stayed in. With lint, the decoder's measured targets
+  and its model tests still running, the run needs more than two hours. The largest parts are the
+  mutants, the system build with its 17 cases, the decoder's top-level
+  builds and runs at `D = 17`, and the proofs, which ran one at a time
+  behind the mutants and the system. The cuts made after the timed run (the
+  testbench builds' slow code at `-O0`, the kill column, `D = 5` out of
+  `make test`) were not timed on two cores. A second two-core run was not
+  made, for lack of time. The eight-core time of the current design is not
   measured.
 
 Tool versions and the tool that runs each step are in `tools/README.rst`.
