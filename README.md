@@ -418,6 +418,25 @@ blocked before detailed routing (`pnr/macro_pin_strip.tcl`), because the
 router otherwise dropped a via there, within spacing of the macro's own
 power bars.
 
+### BP+OSD decoder
+
+The BP+OSD decoder's figures are given in the following table, measured at
+`CODE = 0` (the [[144,12,12]] code) with the default seeds unless a row
+says otherwise. Each names the make target that measured it.
+
+| Target (BP+OSD plan) | Measured | Make target |
+|---|---|---|
+| Stream at p = q = 1%: 40 windows at one round per 400 cycles, iteration limit at its maximum (34), OSD on, `s_syn_tready` never low, every window bit-exact; back-to-back experiments of four rounds or more likewise | Z checks: 40 paced windows (4 ran OSD) and then 87 windows of back-to-back experiments of 4 rounds or more (25 final, 8 ran OSD), every window bit-exact with the model, 0 stall cycles, worst window 1,117 cycles from its start to its status beat; X checks likewise (40 and 86 windows, worst 1,114 cycles) | `make perf-bposd-stream` |
+| Latency: every window's status beat within 2,400 cycles of its last round and each window within 1,400 cycles of its start, final and forced-OSD windows included | Z checks: worst 1,114 cycles from the last round and 1,113 from the start over 45 windows (18 final, 8 ran OSD, 4 forced to stop at `E_MAX`); X checks 1,119 and 1,118 | `make perf-bposd-latency` |
+| Accuracy in the model at p = q = 1%, 36 rounds: windowed failure rate per experiment within 1.25 times that of whole-experiment BP and OSD-0, at least 100 reference failures | missed: Z checks 1.294 (132 windowed and 102 reference failures in 29,760 experiments), X checks 1.420 (142 and 100 in 34,080 experiments); at `CODE = 1` the ratio is 1.036 and 0.960 | `make -C dv/bposd/model accuracy`, `accuracy-code1` |
+| OSD limits: at most one window in 1,000 invalid because of `K_MAX`, `E_MAX` or `R_MAX`, over at least 3,000 windows in the model | Z checks 2.67e-4 (8 K-limit, 0 row-limit, 5 inconsistent of 30,000 windows, 2,818 ran OSD), X checks 3.33e-4 (10, 0 and 6 of 30,000, 2,768 ran OSD) | `make -C dv/bposd/model osd-limits` |
+| Every window bit-exact with the model (iterations, convergence, OSD use and reason, every committed bit, the carry, segment order) and zero residual syndrome of every valid experiment | checked on every window of every test; 49 runs pass in `make test` (builds `c0z` and `c1x`, both codes and both check types), 1 listed known failure (`osd_row_limit` at `CODE = 1`, no stimulus) | `make test` (`make -C dv/bposd test`) |
+| Cycle budget of the specification, section 6.2 | every step of every window within its bound, checked by the window checker in every test | `make test` |
+| 90% line and branch coverage | 99.3% of lines and 98.6% of branches of `rtl/cq_bp_*.v`, `rtl/cq_osd_*.v` and `rtl/cq_bposd.v`, no exclusion; 16 of the 18 cover points hit, 2 not hit with their reasons | `make coverage` |
+| Mutants | 30 rows drawn over the units, 15 in control logic: 29 killed, 1 waived (m68, whose new text equals the old state value) | `make mutants MUTANT_BLOCK=bposd` |
+| Formal proofs at `CODE = 1` | elimination at `K_MAX = 2`, `R_MAX = 3`, unbounded: `consistent` exactly when the system has a solution, each solution column once, a pivot column below the candidate count, the solution satisfying the original system, and the step bounds; syndrome ring and window control at `W = 2`, `C = 1`, unbounded: ring count, no acceptance into a full ring, frees of held rounds only, C or R at a time, one final window per closing round, window start only after the previous commit and with its last round held, segment order; each through both Yosys front ends | `make formal` |
+BP_SYNTH_ROW
+
 ## Known issues
 
 Each item is a missed target, a weakness found by a test or by reasoning,
@@ -570,5 +589,45 @@ or a step not yet built.
   `make test`) were not timed on two cores. A second two-core run was not
   made, for lack of time. The eight-core time of the current design is not
   measured.
+
+- The BP+OSD decoder misses its accuracy target in the model at `CODE = 0`:
+  the windowed failure rate is 1.294 (Z checks) and 1.420 (X checks) times
+  that of whole-experiment decoding, against 1.25
+  (`make -C dv/bposd/model accuracy`). The first bin function, in powers of
+  two, gave 2.36 and 2.94, because quiet variables and the variables next to
+  an unexplained defect shared one bin and the candidates ran out in the
+  earliest rounds. Uniform bins of 8 were the second attempt. Most of the
+  remaining gap is windows invalid by the K limit or inconsistent, and the
+  windowing itself. `CODE = 1` meets the target.
+- The BP+OSD decoder has no layout: `make pnr` does not yet take it, so the
+  400 MHz target rests on synthesis alone (`make synth-bposd`), and neither
+  the routed netlist's equivalence nor a gate-level run has been made. The
+  ASAP7 RAM view's read-row register fans out to every read-data bit of a
+  one-row RAM, which starts the engine's tightest paths. The view belongs
+  to the released blocks and was left unchanged.
+- The elimination proof runs at `K_MAX = 2` and `R_MAX = 3`. At 4 and 6,
+  and at 3 and 4, pdr did not decide within 15 minutes, and 3 by 3 and 2 by
+  4 took 8 to 10 minutes under load, beyond the time of one proof in CI.
+  No port shows pivot rows, so "pivot columns reduced" is proved only
+  through the solution properties. The ring proof holds safety only, with
+  stand-ins for the engine, OSD and commit units, and the ring's detector
+  data is checked in simulation only.
+- At `CODE = 1` no window was found that stops the OSD scan at `E_MAX` with
+  every row in use, so `osd_row_limit` at `c1z` and `c1x` and the forced
+  `E_MAX` windows of `make perf-bposd-latency` at `CODE = 1` are listed
+  known failures for lack of stimulus. At `CODE = 1` windows are 1,200
+  cycles apart but may take 1,400, so the 2,400-cycle latency holds there
+  only while windows average at most 1,200 cycles.
+- `make test` runs the BP+OSD testbench in the builds `c0z` and `c1x`,
+  which cover both codes and both check types between them; `c0x` and
+  `c1z` run with `make -C dv/bposd test-all` (last run: every test passed
+  in all four builds before the OSD and register timing fixes). The unit
+  testbenches of the engine (`dv/bposd/engine`) and of the OSD units
+  (`dv/bposd/osd`) and the register test are not in `make test`, for their
+  build time. The testbench counts a logical flip of a valid experiment
+  whose frames match the model as a decoder failure, not a test failure.
+- Two BP+OSD cover points are not hit: a round accepted in the cycle that
+  a commit frees ring slots, and a solution stream that ends just before
+  its commit starts, whose reachability has not been worked out.
 
 Tool versions and the tool that runs each step are in `tools/README.rst`.
