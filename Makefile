@@ -145,7 +145,7 @@ help:
 	@echo "make elab   synthesis lint: latches, loops, undriven and multiple drivers"
 	@echo "make synth  synthesis at D=17 with four engines, ASAP7 slow corner"
 	@echo "make synth-seq  synthesis of the sequencer at D=17, ASAP7 slow corner"
-	@echo "make pnr    layout and equivalence of the decoder units (UNIT=NAME for one, BLOCK=sequencer)"
+	@echo "make pnr    layout and equivalence of the decoder units (UNIT=NAME for one, BLOCK=sequencer or bposd)"
 	@echo "make gate   decoder and sequencer netlists: one test each and reset from unknown state"
 	@echo "make formal    SymbiYosys proofs at D=3"
 	@echo "make equiv     equivalence of synthesized units with their RTL"
@@ -512,12 +512,11 @@ synth-bposd:
 # and proved equal to its RTL. UNIT=NAME lays out one unit, which need not
 # be in the list. Every run starts from an empty folder. BLOCK=sequencer
 # lays out the sequencer, which fits the flow whole, from the same config
-# and SDC.
+# and SDC, and BLOCK=bposd the BP+OSD decoder unit by unit at CODE = 0.
 BLOCK         ?= decoder
 PNR_CONFIG    := pnr/config.mk
 PNR_SDC       := pnr/units.sdc
 PNR_CHECK     := pnr/check_layout.py
-PNR_PARAMS    := D=17
 PNR_CORES     ?= 2
 UNIT          ?=
 
@@ -529,10 +528,17 @@ PNR_DIR_decoder     := $(BUILD_DIR)/pnr
 PNR_UNITS_sequencer := $(SEQ_TOP)
 PNR_LIST_sequencer  := $(SEQ_ASAP7_LIST)
 PNR_DIR_sequencer   := $(BUILD_DIR)/pnr_seq
+PNR_UNITS_bposd     := cq_bp_regs cq_bp_commit cq_bp_ingest cq_bp_window cq_osd_order cq_osd_elim cq_bp_engine
+PNR_LIST_bposd      := $(BPOSD_ASAP7_LIST)
+PNR_DIR_bposd       := $(BUILD_DIR)/pnr_bposd
+PNR_PARAMS_decoder   := D=17
+PNR_PARAMS_sequencer := D=17
+PNR_PARAMS_bposd     := CODE=0 CHECK_TYPE=0
 
 PNR_UNITS      = $(PNR_UNITS_$(BLOCK))
 PNR_LIST       = $(PNR_LIST_$(BLOCK))
 PNR_DIR        = $(PNR_DIR_$(BLOCK))
+PNR_PARAMS     = $(PNR_PARAMS_$(BLOCK))
 PNR_RUN_UNITS  = $(or $(UNIT),$(PNR_UNITS))
 FLOW_MAKEFILE := $(FLOW_HOME)/Makefile
 
@@ -542,7 +548,7 @@ pnr_flow_dir    = $(call pnr_dir,$(1))/flow
 pnr_results_dir = $(call pnr_flow_dir,$(1))/results/asap7/$(1)/base
 
 pnr:
-	@test -n "$(PNR_UNITS)" || { echo "error: BLOCK=$(BLOCK) is neither decoder nor sequencer"; exit 1; }
+	@test -n "$(PNR_UNITS)" || { echo "error: BLOCK=$(BLOCK) is not decoder, sequencer or bposd"; exit 1; }
 	$(call require_tools,$(SYNTH) $(PNR) $(EQUIV) $(PYTHON))
 	$(call require_macros)
 	$(call require_files,$(FLOW_MAKEFILE) $(PNR_CONFIG) $(PNR_SDC) $(PNR_CHECK) $(PNR_LIST))
@@ -559,7 +565,7 @@ pnr:
 # check does not stop the equivalence run, and status.txt records each.
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "error: pnr-unit needs UNIT=NAME"; exit 1; }
-	@test -n "$(PNR_LIST)" || { echo "error: BLOCK=$(BLOCK) is neither decoder nor sequencer"; exit 1; }
+	@test -n "$(PNR_LIST)" || { echo "error: BLOCK=$(BLOCK) is not decoder, sequencer or bposd"; exit 1; }
 	@dir=$(call pnr_dir,$(UNIT)); results=$(call pnr_results_dir,$(UNIT)); \
 	rm -rf $$dir; mkdir -p $$dir/synth $$results $$dir/equiv/in; \
 	start=$$(date +%s); status=0; \
