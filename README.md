@@ -221,25 +221,29 @@ report's tables) before the mutant and coverage steps started, and no step
 that had started read a file that this changed. The later commits (the
 testbench builds' slow code at `-O0`, the kill column from this run's
 mutants, and the sequencer's `D = 5` build left out of `make test`) were
-not timed on two cores. Each step's wall clock time is given in the
-following table, from the lines that `make ci` prints as the steps end.
-The run was cut off at 121:30, before lint, the decoder's measured targets
-and its model tests had ended, so its step table and closing lines are
-missing. The eight-core column is left for a later measurement.
+not timed on two cores. Each step's wall clock and CPU time is given in
+the following table, from the step table that `make ci` prints. The
+eight-core column is left for a later measurement.
 
-| Step | Start | Wall clock, 2 cores | Result | Wall clock, 8 cores |
-|---|---|---|---|---|
-| `test-dv` | 0:00 | 35:17 | passed, 195 runs | to be measured |
-| `test-dv_seq` | 0:00 | 23:51 | passed, 263 runs (with `D = 5`) | to be measured |
-| `test-dv_system` | 23:51 | 58:29 | passed, 17 cases | to be measured |
-| `mutants` | 35:17 | 74:41 | passed, 57 killed, 1 proved equivalent, 2 waived | to be measured |
-| `formal` | 82:20 | 37:22 | passed, 42 proofs and covers | to be measured |
-| `coverage` | 119:38 | 0:08 | passed, decoder 99.1% of lines and 98.6% of branches, sequencer 100.0% and 100.0%, cover points 64 of 65 and 94 of 96 | to be measured |
-| `test-dv_seq_model` | 119:46 | 0:18 | passed | to be measured |
-| `lint` | 109:58 | not ended at 121:30 | | to be measured |
-| `test-dv_perf` | 109:58 | not ended at 121:30 | | to be measured |
-| `test-dv_model` | 119:42 | not ended at 121:30 | | to be measured |
-| `make ci` | | more than 121:30 | every step that ended passed | to be measured |
+| Step | Start | Wall clock, 2 cores | CPU time, 2 cores | Result | Wall clock, 8 cores |
+|---|---|---|---|---|---|
+| `test-dv` | 0:00 | 35:17 | 41:13 | passed, 195 runs | to be measured |
+| `test-dv_seq` | 0:00 | 23:51 | 14:45 | passed, 263 runs (with `D = 5`) | to be measured |
+| `test-dv_system` | 23:51 | 58:29 | 29:13 | passed, 17 cases | to be measured |
+| `mutants` | 35:17 | 74:41 | 102:51 | passed, 57 killed, 1 proved equivalent, 2 waived | to be measured |
+| `formal` | 82:20 | 37:22 | 26:31 | passed, 42 proofs and covers | to be measured |
+| `lint` | 109:58 | 9:40 | 6:00 | passed | to be measured |
+| `test-dv_perf` | 109:58 | 12:42 | 9:38 | passed, 7 runs | to be measured |
+| `coverage` | 119:38 | 0:08 | 0:04 | passed, decoder 99.1% of lines and 98.6% of branches, sequencer 100.0% and 100.0%, cover points 64 of 65 and 94 of 96 | to be measured |
+| `test-dv_model` | 119:42 | 2:00 | 1:48 | passed, 6 runs | to be measured |
+| `test-dv_seq_model` | 119:46 | 0:18 | 0:10 | passed, 24 runs | to be measured |
+| `make ci` | | 122:40 | 232:17 | passed, 512 tests | to be measured |
+
+`.ci/run` ended with exit 0 after 7,361 s (122.7 minutes), with the tools
+check and the closing line. The mutant step's CPU time went mostly to the
+first build of each kind of copy, which without the precompiled header
+compiles every module file of the copy once for the cache, and to
+Verilator itself, which runs once for every row.
 
 A third block joins through lists, with no new rules:
 
@@ -485,14 +489,12 @@ or a step not yet built.
   for the same ancilla. With a latency of 200 to 800 cycles and 400-cycle
   rounds, 2,206 of 2,304 such CPLAYs were dropped as feedback late, as the
   model predicts, so the system case `active_reset` uses 1,200-cycle rounds.
-- CI does not fit a two-core machine. `.ci/run` held to two cores had not
-  ended after 121.5 minutes (table in section CI steps), against the aim
-  of 80 minutes and the limit of 120, although every step that had ended
-  passed. Every check stayed in. With lint, the decoder's measured targets
-  and its model tests still running, the run needs more than two hours. The largest parts are the
-  mutants, the system build with its 17 cases, the decoder's top-level
-  builds and runs at `D = 17`, and the proofs, which ran one at a time
-  behind the mutants and the system. The cuts made after the timed run (the
+- CI does not fit a two-core machine. `.ci/run` held to two cores took
+  122.7 minutes (table in section CI steps), against the aim of 80 minutes
+  and the limit of 120, with 232 minutes of CPU time. Every check stayed
+  in and passed. The largest parts are the mutants (103 minutes of CPU
+  time), the decoder's testbench (41), the system build with its 17 cases
+  (29) and the proofs (27). The cuts made after the timed run (the
   testbench builds' slow code at `-O0`, the kill column, `D = 5` out of
   `make test`) were not timed on two cores. A second two-core run was not
   made, for lack of time. The eight-core time of the current design is not
