@@ -154,11 +154,13 @@ any ERRORS bit is set together with its IRQ_ENABLE bit. Segment counters and
 the decode error bit count a segment when its status beat is accepted, and
 the protocol bit is set when the closing beat is accepted. The decode bit is
 set by a segment with any of reason bits 16 to 19, and CNT_INVALID counts
-every segment whose valid bit is clear, protocol reason included. A counter
-or error bit reads its new value from the cycle after its event. Counters are 32
-bits and wrap. An error event in the same cycle as a write of one to its
-ERRORS bit leaves the bit set. A counter event in the same cycle as a write
-to CNT_CLEAR is not counted. A read of CNT_CLEAR returns 0.
+every segment whose valid bit is clear, protocol reason included. The
+register block registers each event before it counts it, so a counter or
+error bit reads its new value from the second cycle after its event.
+Counters are 32 bits and wrap. An error event in the cycle before a write of
+one to its ERRORS bit leaves the bit set. A counter event in the cycle before
+a write to CNT_CLEAR is not counted, and one in the cycle of the write is
+counted after the clear. A read of CNT_CLEAR returns 0.
 
 The LLRs, iteration limit, scale and OSD enable are sampled when a window
 starts, so a write takes effect at the next window. Clearing the enable bit

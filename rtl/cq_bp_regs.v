@@ -235,6 +235,38 @@ module cq_bp_regs #(
   end
 
   // ==========================================================================
+  // Event registers
+  // ==========================================================================
+  // Events are taken a cycle late, so the frame and syndrome handshakes do
+  // not reach the counter adders in the cycle they happen.
+
+  reg                       event_round_reg;
+  reg                       event_protocol_reg;
+  reg                       event_segment_reg;
+  reg                       event_valid_reg;
+  reg                       event_converged_reg;
+  reg                       event_osd_ran_reg;
+  reg [`CQ_BP_REASON_W-1:0] event_reasons_reg;
+  reg [         ITER_W-1:0] event_iterations_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_round_reg    <= 1'b0;
+      event_protocol_reg <= 1'b0;
+      event_segment_reg  <= 1'b0;
+    end else begin
+      event_round_reg    <= ev_round;
+      event_protocol_reg <= ev_protocol;
+      event_segment_reg  <= ev_segment;
+    end
+    event_valid_reg      <= ev_valid;
+    event_converged_reg  <= ev_converged;
+    event_osd_ran_reg    <= ev_osd_ran;
+    event_reasons_reg    <= ev_reasons;
+    event_iterations_reg <= ev_iterations;
+  end
+
+  // ==========================================================================
   // Error flags
   // ==========================================================================
 
@@ -244,13 +276,14 @@ module cq_bp_regs #(
   reg  [ERRORS_W-1:0] error_set;
   wire [ERRORS_W-1:0] error_clear;
 
-  assign decode_reason = ev_reasons[REASON_UNCONVERGED] | ev_reasons[REASON_INCONSISTENT] |
-                         ev_reasons[REASON_K_LIMIT] | ev_reasons[REASON_ROW_LIMIT];
+  assign decode_reason = event_reasons_reg[REASON_UNCONVERGED] |
+                         event_reasons_reg[REASON_INCONSISTENT] |
+                         event_reasons_reg[REASON_K_LIMIT] | event_reasons_reg[REASON_ROW_LIMIT];
 
   always @(*) begin
     error_set                 = {ERRORS_W{1'b0}};
-    error_set[ERROR_PROTOCOL] = ev_protocol;
-    error_set[ERROR_DECODE]   = ev_segment & decode_reason;
+    error_set[ERROR_PROTOCOL] = event_protocol_reg;
+    error_set[ERROR_DECODE]   = event_segment_reg & decode_reason;
   end
 
   assign error_clear = wr_errors ? s_apb_pwdata[ERRORS_W-1:0] : {ERRORS_W{1'b0}};
@@ -267,8 +300,8 @@ module cq_bp_regs #(
   // Counters
   // ==========================================================================
 
-  // Events are counted in the cycle they arrive. A clear drops the events
-  // of its own cycle.
+  // Registered events are counted in the cycle they arrive. A clear drops
+  // the registered events of its own cycle.
   // verilog_format: off
   localparam integer CNT_WINDOWS       = 0;
   localparam integer CNT_CONVERGED     = 1;
@@ -290,15 +323,15 @@ module cq_bp_regs #(
     for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
       counter_step[counter] = {ITER_W{1'b0}};
     end
-    counter_step[CNT_WINDOWS][0]       = ev_segment;
-    counter_step[CNT_CONVERGED][0]     = ev_segment & ev_converged;
-    counter_step[CNT_OSD_RUNS][0]      = ev_segment & ev_osd_ran;
-    counter_step[CNT_OSD_INCONSIST][0] = ev_segment & ev_reasons[REASON_INCONSISTENT];
-    counter_step[CNT_OSD_K_LIMIT][0]   = ev_segment & ev_reasons[REASON_K_LIMIT];
-    counter_step[CNT_OSD_ROW_LIMIT][0] = ev_segment & ev_reasons[REASON_ROW_LIMIT];
-    counter_step[CNT_INVALID][0]       = ev_segment & ~ev_valid;
-    counter_step[CNT_ITERATIONS]       = ev_segment ? ev_iterations : {ITER_W{1'b0}};
-    counter_step[CNT_ROUNDS][0]        = ev_round;
+    counter_step[CNT_WINDOWS][0] = event_segment_reg;
+    counter_step[CNT_CONVERGED][0] = event_segment_reg & event_converged_reg;
+    counter_step[CNT_OSD_RUNS][0] = event_segment_reg & event_osd_ran_reg;
+    counter_step[CNT_OSD_INCONSIST][0] = event_segment_reg & event_reasons_reg[REASON_INCONSISTENT];
+    counter_step[CNT_OSD_K_LIMIT][0] = event_segment_reg & event_reasons_reg[REASON_K_LIMIT];
+    counter_step[CNT_OSD_ROW_LIMIT][0] = event_segment_reg & event_reasons_reg[REASON_ROW_LIMIT];
+    counter_step[CNT_INVALID][0] = event_segment_reg & ~event_valid_reg;
+    counter_step[CNT_ITERATIONS] = event_segment_reg ? event_iterations_reg : {ITER_W{1'b0}};
+    counter_step[CNT_ROUNDS][0] = event_round_reg;
   end
 
   always @(posedge clk) begin

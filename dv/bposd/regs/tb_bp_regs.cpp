@@ -97,25 +97,23 @@ class Bench {
     dut_->eval();
   }
 
-  // Setup phase, then the access phase. The caller's event inputs are held
-  // through the access cycle and cleared after it.
+  // Setup phase, then the access phase. The block registers its event
+  // inputs, so the caller's events are held through the setup cycle only
+  // and reach the counters and error bits in the access cycle.
   Access apb(bool write, uint32_t addr, uint32_t data) {
     dut_->s_apb_psel = 1;
     dut_->s_apb_penable = 0;
     dut_->s_apb_pwrite = write;
     dut_->s_apb_paddr = addr;
     dut_->s_apb_pwdata = data;
-    Events held = save_events();
-    clear_events();
     tick();
-    restore_events(held);
+    clear_events();
     dut_->s_apb_penable = 1;
     dut_->eval();
     Access result{dut_->s_apb_prdata, dut_->s_apb_pslverr != 0, dut_->s_apb_pready != 0};
     tick();
     dut_->s_apb_psel = 0;
     dut_->s_apb_penable = 0;
-    clear_events();
     dut_->eval();
     return result;
   }
@@ -124,26 +122,6 @@ class Bench {
   Access write(uint32_t addr, uint32_t data) { return apb(true, addr, data); }
 
  private:
-  struct Events {
-    uint8_t round, protocol, segment, valid, converged, osd_ran, reasons, iterations;
-  };
-
-  Events save_events() const {
-    return {dut_->ev_round,     dut_->ev_protocol, dut_->ev_segment, dut_->ev_valid,
-            dut_->ev_converged, dut_->ev_osd_ran,  dut_->ev_reasons, dut_->ev_iterations};
-  }
-
-  void restore_events(const Events& e) {
-    dut_->ev_round = e.round;
-    dut_->ev_protocol = e.protocol;
-    dut_->ev_segment = e.segment;
-    dut_->ev_valid = e.valid;
-    dut_->ev_converged = e.converged;
-    dut_->ev_osd_ran = e.osd_ran;
-    dut_->ev_reasons = e.reasons;
-    dut_->ev_iterations = e.iterations;
-  }
-
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vcq_bp_regs> dut_;
 };
@@ -183,7 +161,7 @@ void expect_write(Bench& bench, uint32_t addr, uint32_t data, bool refused,
         what + ": write " + hex(data) + (a.error ? " refused" : " accepted"));
 }
 
-// one segment event held through the access cycle of the next APB access
+// one segment event held through the setup cycle of the next APB access
 void segment_event(Bench& bench, uint32_t reasons, bool converged, bool osd_ran,
                    uint32_t iterations) {
   auto& dut = bench.dut();
@@ -405,7 +383,7 @@ void test_errors(Bench& bench) {
   expect_read(bench, 0x020, 0, "ERRORS all clear");
   check(dut.irq == 0, "irq low after clear");
 
-  // an event in the cycle of the clearing write leaves its bit set
+  // an event registered in the cycle of the clearing write leaves its bit set
   dut.ev_protocol = 1;
   expect_write(bench, 0x020, 0x1, false, "ERRORS clear with protocol event");
   expect_read(bench, 0x020, 0x1, "protocol event wins over the clear");
@@ -467,7 +445,7 @@ void test_counters(Bench& bench) {
   expect_read(bench, 0x02C, windows + 1, "CNT_CLEAR of zero clears nothing");
   expect_read(bench, 0x028, 0, "CNT_CLEAR reads zero");
 
-  // events in the cycle of the clear are not counted
+  // events registered in the cycle of the clear are not counted
   segment_event(bench, 0x02, true, true, 9);
   dut.ev_round = 1;
   expect_write(bench, 0x028, 0x1, false, "CNT_CLEAR with events");

@@ -323,6 +323,8 @@ void Bench::reset(int cycles, bool access_in_first_cycle) {
   errors_ = errors_cycle_ = 0;
   irq_enable_ = irq_enable_cycle_ = 0;
   counters_ = Counters();
+  event_counts_ = Counters();
+  event_errors_ = 0;
   carry_now_.assign(M(), 0);
   done_pending_ = false;
   if (!access_in_first_cycle) apb_queue_.clear();
@@ -422,6 +424,18 @@ void Bench::sample() {
   irq_enable_cycle_ = irq_enable_;
   uint32_t error_events = 0;
 
+  // Last cycle's events reach the counters now, ahead of a clear
+  counters_.windows += event_counts_.windows;
+  counters_.converged += event_counts_.converged;
+  counters_.osd_runs += event_counts_.osd_runs;
+  counters_.inconsistent += event_counts_.inconsistent;
+  counters_.k_limit += event_counts_.k_limit;
+  counters_.row_limit += event_counts_.row_limit;
+  counters_.invalid += event_counts_.invalid;
+  counters_.iterations += event_counts_.iterations;
+  counters_.rounds += event_counts_.rounds;
+  event_counts_ = Counters();
+
   if (dut_->irq != ((errors_cycle_ & irq_enable_cycle_) != 0)) {
     fail("irq " + std::to_string(dut_->irq) + " with ERRORS " + hex(errors_cycle_) + " and IRQ_ENABLE " +
          hex(irq_enable_cycle_));
@@ -440,7 +454,7 @@ void Bench::sample() {
     taken_beat = next_beat_;
     const cqbp::Round& round = plan_[next_beat_].round;
     if (round.tuser != round.tlast) error_events |= bpreg::kErrProtocol;
-    ++counters_.rounds;
+    ++event_counts_.rounds;
     presenting_ = false;
     if (accept_cycle_.size() <= static_cast<size_t>(next_beat_)) accept_cycle_.resize(next_beat_ + 1, 0);
     accept_cycle_[next_beat_] = cycle_;
@@ -468,14 +482,14 @@ void Bench::sample() {
       segments_.push_back(segment);
       uint32_t status = segments_.back().words.back();
       unsigned reasons = status_reasons(status);
-      ++counters_.windows;
-      counters_.converged += status_bit(status, cqbp::ST_CONVERGED);
-      counters_.osd_runs += status_bit(status, cqbp::ST_OSD_RAN);
-      counters_.inconsistent += (reasons & cqbp::REASON_INCONSISTENT) != 0;
-      counters_.k_limit += (reasons & cqbp::REASON_K_LIMIT) != 0;
-      counters_.row_limit += (reasons & cqbp::REASON_ROW_LIMIT) != 0;
-      counters_.invalid += reasons != 0;
-      counters_.iterations += status_iterations(status);
+      ++event_counts_.windows;
+      event_counts_.converged += status_bit(status, cqbp::ST_CONVERGED);
+      event_counts_.osd_runs += status_bit(status, cqbp::ST_OSD_RAN);
+      event_counts_.inconsistent += (reasons & cqbp::REASON_INCONSISTENT) != 0;
+      event_counts_.k_limit += (reasons & cqbp::REASON_K_LIMIT) != 0;
+      event_counts_.row_limit += (reasons & cqbp::REASON_ROW_LIMIT) != 0;
+      event_counts_.invalid += reasons != 0;
+      event_counts_.iterations += status_iterations(status);
       if (reasons & 0xfu) error_events |= bpreg::kErrDecode;
       on_status(cycle_);
     }
@@ -504,7 +518,8 @@ void Bench::sample() {
   } else if (apb_state_ == 1 && dut_->s_apb_penable) {
     fail("testbench: penable in a setup phase");
   }
-  errors_ |= error_events;
+  errors_ |= event_errors_;
+  event_errors_ = error_events;
 
   if (first_cycle_) {
     first_cycle_ = false;

@@ -262,6 +262,11 @@ class Bench {
              iterations = 0, rounds = 0;
   } counters_;
 
+  // Events of the cycle before, which the block registers and counts a
+  // cycle late
+  Counters event_counts_;
+  uint32_t event_errors_ = 0;
+
   // Probes
   std::vector<WindowStart> starts_;
   std::vector<uint8_t> carry_now_;
