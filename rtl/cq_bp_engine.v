@@ -90,6 +90,31 @@ module cq_bp_engine #(
   wire              mismatch_all = mismatch_reg | check_miss_reg;
   wire              bp_end = !mismatch_all || iter_reg >= limit;
 
+  reg               issue_next;
+  reg  [   RNW-1:0] issue_round_next;
+  reg               first_next;
+
+  always @(*) begin
+    issue_next       = issue_reg;
+    issue_round_next = issue_round_reg;
+    first_next       = first_reg;
+
+    if (issue_reg) begin
+      if (issue_round_reg == FLUSH_ROUND) issue_next = 1'b0;
+      issue_round_next = issue_round_reg + 1'b1;
+    end
+
+    if (start && !busy_reg) begin
+      issue_next       = 1'b1;
+      issue_round_next = {RNW{1'b0}};
+      first_next       = 1'b1;
+    end else if (iter_end && !bp_end) begin
+      issue_next       = 1'b1;
+      issue_round_next = {RNW{1'b0}};
+      first_next       = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg        <= 1'b0;
@@ -109,32 +134,24 @@ module cq_bp_engine #(
       check_valid_reg <= word_valid;
       check_last_reg  <= word_valid && word_last_reg;
       check_miss_reg  <= round_miss;
-
-      if (issue_reg) begin
-        if (issue_round_reg == FLUSH_ROUND) issue_reg <= 1'b0;
-        issue_round_reg <= issue_round_reg + 1'b1;
-      end
+      issue_reg       <= issue_next;
+      issue_round_reg <= issue_round_next;
+      first_reg       <= first_next;
 
       if (check_valid_reg) mismatch_reg <= mismatch_all;
 
       if (start && !busy_reg) begin
-        busy_reg        <= 1'b1;
-        issue_reg       <= 1'b1;
-        issue_round_reg <= {RNW{1'b0}};
-        first_reg       <= 1'b1;
-        iter_reg        <= {{(ITER_W - 1) {1'b0}}, 1'b1};
-        mismatch_reg    <= 1'b0;
+        busy_reg     <= 1'b1;
+        iter_reg     <= {{(ITER_W - 1) {1'b0}}, 1'b1};
+        mismatch_reg <= 1'b0;
       end else if (iter_end && bp_end) begin
         busy_reg       <= 1'b0;
         done_reg       <= 1'b1;
         converged_reg  <= !mismatch_all;
         iterations_reg <= iter_reg;
       end else if (iter_end) begin
-        issue_reg       <= 1'b1;
-        issue_round_reg <= {RNW{1'b0}};
-        first_reg       <= 1'b0;
-        iter_reg        <= iter_reg + 1'b1;
-        mismatch_reg    <= 1'b0;
+        iter_reg     <= iter_reg + 1'b1;
+        mismatch_reg <= 1'b0;
       end
     end
   end
@@ -184,9 +201,30 @@ module cq_bp_engine #(
   // Iteration 1 takes the channel LLRs and zero messages, so it reads
   // neither RAM and their contents after reset never matter.
 
-  wire                 engine_re = issue_reg && !first_reg && issue_round_reg < FLUSH_ROUND;
-  wire                 post_re = busy_reg ? engine_re : post_rd_en;
-  wire [       RW-1:0] post_raddr = busy_reg ? issue_round_reg[RW-1:0] : post_rd_round;
+  // Each RAM's read enable and address come straight from flops of its
+  // own, set from the issue state of the next cycle, because the enable
+  // fans out to every macro of the RAM.
+  wire          read_next = issue_next && !first_next && issue_round_next < FLUSH_ROUND;
+
+  reg           post_re_reg;
+  reg  [RW-1:0] post_raddr_reg;
+  reg           state_re_reg;
+  reg  [RW-1:0] state_raddr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      post_re_reg  <= 1'b0;
+      state_re_reg <= 1'b0;
+    end else begin
+      post_re_reg  <= read_next;
+      state_re_reg <= read_next;
+    end
+    post_raddr_reg  <= issue_round_next[RW-1:0];
+    state_raddr_reg <= issue_round_next[RW-1:0];
+  end
+
+  wire                 post_re = busy_reg ? post_re_reg : post_rd_en;
+  wire [       RW-1:0] post_raddr = busy_reg ? post_raddr_reg : post_rd_round;
   wire [   WORD_W-1:0] post_rdata;
   wire [   WORD_W-1:0] word_post;
 
@@ -214,8 +252,8 @@ module cq_bp_engine #(
       .HOLD (0)
   ) u_state_ram (
       .clk  (clk),
-      .re   (engine_re),
-      .raddr(issue_round_reg[RW-1:0]),
+      .re   (state_re_reg),
+      .raddr(state_raddr_reg),
       .rdata(state_rdata),
       .we   (state_we),
       .waddr(round4[RW-1:0]),
