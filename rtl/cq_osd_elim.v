@@ -61,6 +61,32 @@ module cq_osd_elim #(
     end
   endfunction
 
+  // More than one bit set, by a pairwise tree. It stands for a test of the
+  // mask with its lowest bit removed, which synthesis built as a long chain.
+  function many_ones;
+    input [R_MAX-1:0] mask;
+    reg     [R_MAX-1:0] any;
+    reg     [R_MAX-1:0] many;
+    integer             width;
+    integer             pair;
+    begin
+      any  = mask;
+      many = {R_MAX{1'b0}};
+      for (width = R_MAX; width > 1; width = (width + 1) / 2) begin
+        for (pair = 0; 2 * pair < width; pair = pair + 1) begin
+          if (2 * pair + 1 < width) begin
+            many[pair] = many[2*pair] | many[2*pair+1] | (any[2*pair] & any[2*pair+1]);
+            any[pair]  = any[2*pair] | any[2*pair+1];
+          end else begin
+            many[pair] = many[2*pair];
+            any[pair]  = any[2*pair];
+          end
+        end
+      end
+      many_ones = many[0];
+    end
+  endfunction
+
   // ==========================================================================
   // Fill stage
   // ==========================================================================
@@ -281,8 +307,11 @@ module cq_osd_elim #(
   wire [R_MAX-1:0] sol_rest;
   reg  [   KW-1:0] sol_pick_col;
 
+  wire             sol_last;
+
   assign sol_pick = lowest_one(pending_reg);
   assign sol_rest = pending_reg & ~sol_pick;
+  assign sol_last = ~many_ones(pending_reg);
 
   always @* begin
     sol_pick_col = {KW{1'b0}};
@@ -298,10 +327,10 @@ module cq_osd_elim #(
       sol_done_reg  <= 1'b0;
     end else begin
       sol_valid_reg <= sol_busy_reg & (|pending_reg);
-      sol_done_reg  <= sol_busy_reg & ~(|sol_rest);
+      sol_done_reg  <= sol_busy_reg & sol_last;
       if (sol_start) begin
         sol_busy_reg <= 1'b1;
-      end else if (sol_busy_reg & ~(|sol_rest)) begin
+      end else if (sol_busy_reg & sol_last) begin
         sol_busy_reg <= 1'b0;
       end
     end

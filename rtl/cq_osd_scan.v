@@ -81,6 +81,32 @@ module cq_osd_scan #(
     end
   endfunction
 
+  // More than one bit set, by a pairwise tree. It stands for a test of the
+  // mask with its lowest bit removed, which synthesis built as a long chain.
+  function many_vars;
+    input [V-1:0] mask;
+    reg     [V-1:0] any;
+    reg     [V-1:0] many;
+    integer         width;
+    integer         pair;
+    begin
+      any  = mask;
+      many = {V{1'b0}};
+      for (width = V; width > 1; width = (width + 1) / 2) begin
+        for (pair = 0; 2 * pair < width; pair = pair + 1) begin
+          if (2 * pair + 1 < width) begin
+            many[pair] = many[2*pair] | many[2*pair+1] | (any[2*pair] & any[2*pair+1]);
+            any[pair]  = any[2*pair] | any[2*pair+1];
+          end else begin
+            many[pair] = many[2*pair];
+            any[pair]  = any[2*pair];
+          end
+        end
+      end
+      many_vars = many[0];
+    end
+  endfunction
+
   // ==========================================================================
   // Control
   // ==========================================================================
@@ -242,7 +268,7 @@ module cq_osd_scan #(
   assign var_pick = lowest_var(slot_mask_reg[0]);
   assign var_rest = slot_mask_reg[0] & ~var_pick;
   assign emit     = slot_valid_reg[0];
-  assign pop      = emit & ~|var_rest;
+  assign pop      = emit & ~many_vars(slot_mask_reg[0]);
 
   assign room     = ~slot_valid_reg[SLOTS-1] & ~(slot_valid_reg[SLOTS-2] & data_scan_reg);
   assign issue    = (phase_reg == PH_SCAN) & (|pairs_reg) & room;
