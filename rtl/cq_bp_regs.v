@@ -400,7 +400,9 @@ module cq_bp_regs #(
   // Outputs
   // ==========================================================================
 
-  assign s_apb_prdata   = (read & addr_hit) ? read_data : {DATA_W{1'b0}};
+  // Unmapped addresses already read as zero, so the address check stays
+  // off the read data path.
+  assign s_apb_prdata   = read ? read_data : {DATA_W{1'b0}};
   assign s_apb_pready   = rst_n;
   assign s_apb_pslverr  = access & (~addr_hit | refused);
 
