@@ -600,7 +600,9 @@ with ``ev_valid``, ``ev_converged``, ``ev_osd_ran``, ``ev_reasons`` and
 The register unit drives ``cfg_enable``, ``cfg_osd_enable``,
 ``cfg_llr_data``, ``cfg_llr_meas``, ``cfg_limit`` and ``cfg_scale``, and
 takes ``ev_round`` and ``ev_protocol`` from ingest, the segment events from
-commit, and ``busy``, ``osd_busy`` and ``ring_count`` for STATUS.
+commit, and ``busy``, ``osd_busy`` and ``ring_count`` for STATUS. Every
+event is registered at the unit's input before it is counted or sets an
+error bit.
 
 8 Errors
 ========
