@@ -306,18 +306,37 @@ module cq_osd_elim #(
   wire [R_MAX-1:0] sol_pick;
   wire [R_MAX-1:0] sol_rest;
   reg  [   KW-1:0] sol_pick_col;
-
   wire             sol_last;
 
   assign sol_pick = lowest_one(pending_reg);
   assign sol_rest = pending_reg & ~sol_pick;
   assign sol_last = ~many_ones(pending_reg);
 
+  // The column of the lowest pending row is picked by a tree of muxes, so
+  // the column register does not wait for the prefix chain of sol_pick.
+  reg     [R_MAX-1:0] pick_any;
+  reg     [   KW-1:0] pick_col   [0:R_MAX-1];
+  integer             pick_width;
+  integer             pick_pair;
+
   always @* begin
-    sol_pick_col = {KW{1'b0}};
     for (row = 0; row < R_MAX; row = row + 1) begin
-      sol_pick_col = sol_pick_col | ({KW{sol_pick[row]}} & pivot_col_reg[row]);
+      pick_any[row] = pending_reg[row];
+      pick_col[row] = pending_reg[row] ? pivot_col_reg[row] : {KW{1'b0}};
     end
+    for (pick_width = R_MAX; pick_width > 1; pick_width = (pick_width + 1) / 2) begin
+      for (pick_pair = 0; 2 * pick_pair < pick_width; pick_pair = pick_pair + 1) begin
+        if (2 * pick_pair + 1 < pick_width) begin
+          pick_col[pick_pair] = pick_any[2*pick_pair] ? pick_col[2*pick_pair] :
+              pick_col[2*pick_pair+1];
+          pick_any[pick_pair] = pick_any[2*pick_pair] | pick_any[2*pick_pair+1];
+        end else begin
+          pick_col[pick_pair] = pick_col[2*pick_pair];
+          pick_any[pick_pair] = pick_any[2*pick_pair];
+        end
+      end
+    end
+    sol_pick_col = pick_col[0];
   end
 
   always @(posedge clk) begin
