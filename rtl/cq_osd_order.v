@@ -240,6 +240,8 @@ module cq_osd_order #(
   wire [       KW:0] b_candidates_after;
   wire [     EW-1:0] b_examined_after;
   wire [     ROWW:0] b_first_row        [        0:2];
+  reg  [        3:1] room_reg;
+  wire               b_fits;
 
   wire [(1<<DW)-1:0] map_valid_span;
   wire [(1<<DW)-1:0] detectors_span;
@@ -275,8 +277,12 @@ module cq_osd_order #(
   assign b_new_count        = {1'b0, b_new[0]} + {1'b0, b_new[1]} + {1'b0, b_new[2]};
   assign b_rows_after       = rows_used_reg + {{(ROWW - 1) {1'b0}}, b_new_count};
 
+  // room_reg[k] holds rows_used_reg + k <= R_LIMIT, so the row limit test
+  // of a variable is a pick of one flag and not an add and compare.
+  assign b_fits             = (b_new_count == 2'd0) | room_reg[b_new_count];
+
   assign b_active           = b_valid_reg & ~stopped_reg;
-  assign b_take             = b_active & (b_rows_after <= R_LIMIT);
+  assign b_take             = b_active & b_fits;
   assign b_candidates_after = candidates_reg + b_take;
   assign b_examined_after   = examined_reg + 1'b1;
 
@@ -314,6 +320,16 @@ module cq_osd_order #(
   assign stop_limit_reason = (b_candidates_after == K_LIMIT) ? STOP_K : STOP_E;
   assign stop_exhausted = running_reg & ~stopped_reg & scan_drained & ~b_valid_reg;
 
+  function [3:1] room_after;
+    input [ROWW:0] rows;
+    integer extra;
+    begin
+      for (extra = 1; extra <= 3; extra = extra + 1) begin
+        room_after[extra] = {1'b0, rows} + extra[ROWW+1:0] <= {1'b0, R_LIMIT};
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       running_reg     <= 1'b0;
@@ -322,6 +338,7 @@ module cq_osd_order #(
       done_reg        <= 1'b0;
       candidates_reg  <= {(KW + 1) {1'b0}};
       rows_used_reg   <= {(ROWW + 1) {1'b0}};
+      room_reg        <= room_after({(ROWW + 1) {1'b0}});
       examined_reg    <= {EW{1'b0}};
       stop_reason_reg <= STOP_EXHAUSTED;
     end else if (start) begin
@@ -331,6 +348,7 @@ module cq_osd_order #(
       done_reg        <= 1'b0;
       candidates_reg  <= {(KW + 1) {1'b0}};
       rows_used_reg   <= {(ROWW + 1) {1'b0}};
+      room_reg        <= room_after({(ROWW + 1) {1'b0}});
       examined_reg    <= {EW{1'b0}};
       stop_reason_reg <= STOP_EXHAUSTED;
     end else begin
@@ -342,6 +360,7 @@ module cq_osd_order #(
       if (b_take) begin
         candidates_reg <= b_candidates_after;
         rows_used_reg  <= b_rows_after;
+        room_reg       <= room_after(b_rows_after);
       end
       if (stop_limit) begin
         stopped_reg     <= 1'b1;
