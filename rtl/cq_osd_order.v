@@ -316,8 +316,14 @@ module cq_osd_order #(
   // Counts and stop
   // ==========================================================================
 
-  assign stop_limit = b_active & ((b_candidates_after == K_LIMIT) | (b_examined_after == E_LIMIT));
-  assign stop_limit_reason = (b_candidates_after == K_LIMIT) ? STOP_K : STOP_E;
+  // The K limit test is made on candidates_reg for either outcome of
+  // b_take, which then picks one, because b_take arrives late.
+  wire k_full = candidates_reg == K_LIMIT;
+  wire k_last = candidates_reg == K_LIMIT - 1'b1;
+  wire k_hit = b_take ? k_last : k_full;
+
+  assign stop_limit = b_active & (k_hit | (b_examined_after == E_LIMIT));
+  assign stop_limit_reason = k_hit ? STOP_K : STOP_E;
   assign stop_exhausted = running_reg & ~stopped_reg & scan_drained & ~b_valid_reg;
 
   function [3:1] room_after;
