@@ -303,17 +303,17 @@ module cq_osd_elim #(
   reg              sol_done_reg;
   reg  [   KW-1:0] sol_column_reg;
 
-  wire [R_MAX-1:0] sol_pick;
   wire [R_MAX-1:0] sol_rest;
   reg  [   KW-1:0] sol_pick_col;
   wire             sol_last;
 
-  assign sol_pick = lowest_one(pending_reg);
-  assign sol_rest = pending_reg & ~sol_pick;
+  // Clearing the lowest pending row as x & (x - 1) gives synthesis a carry
+  // network to build, where the one-hot pick became a long chain.
+  assign sol_rest = pending_reg & (pending_reg - 1'b1);
   assign sol_last = ~many_ones(pending_reg);
 
   // The column of the lowest pending row is picked by a tree of muxes, so
-  // the column register does not wait for the prefix chain of sol_pick.
+  // the column register does not wait for a prefix chain.
   reg     [R_MAX-1:0] pick_any;
   reg     [   KW-1:0] pick_col   [0:R_MAX-1];
   integer             pick_width;
