@@ -61,6 +61,32 @@ module cq_osd_elim #(
     end
   endfunction
 
+  // More than one bit set, by a pairwise tree. It stands for a test of the
+  // mask with its lowest bit removed, which synthesis built as a long chain.
+  function many_ones;
+    input [R_MAX-1:0] mask;
+    reg     [R_MAX-1:0] any;
+    reg     [R_MAX-1:0] many;
+    integer             width;
+    integer             pair;
+    begin
+      any  = mask;
+      many = {R_MAX{1'b0}};
+      for (width = R_MAX; width > 1; width = (width + 1) / 2) begin
+        for (pair = 0; 2 * pair < width; pair = pair + 1) begin
+          if (2 * pair + 1 < width) begin
+            many[pair] = many[2*pair] | many[2*pair+1] | (any[2*pair] & any[2*pair+1]);
+            any[pair]  = any[2*pair] | any[2*pair+1];
+          end else begin
+            many[pair] = many[2*pair];
+            any[pair]  = any[2*pair];
+          end
+        end
+      end
+      many_ones = many[0];
+    end
+  endfunction
+
   // ==========================================================================
   // Fill stage
   // ==========================================================================
@@ -277,18 +303,40 @@ module cq_osd_elim #(
   reg              sol_done_reg;
   reg  [   KW-1:0] sol_column_reg;
 
-  wire [R_MAX-1:0] sol_pick;
   wire [R_MAX-1:0] sol_rest;
   reg  [   KW-1:0] sol_pick_col;
+  wire             sol_last;
 
-  assign sol_pick = lowest_one(pending_reg);
-  assign sol_rest = pending_reg & ~sol_pick;
+  // Clearing the lowest pending row as x & (x - 1) gives synthesis a carry
+  // network to build, where the one-hot pick became a long chain.
+  assign sol_rest = pending_reg & (pending_reg - 1'b1);
+  assign sol_last = ~many_ones(pending_reg);
+
+  // The column of the lowest pending row is picked by a tree of muxes, so
+  // the column register does not wait for a prefix chain.
+  reg     [R_MAX-1:0] pick_any;
+  reg     [   KW-1:0] pick_col   [0:R_MAX-1];
+  integer             pick_width;
+  integer             pick_pair;
 
   always @* begin
-    sol_pick_col = {KW{1'b0}};
     for (row = 0; row < R_MAX; row = row + 1) begin
-      sol_pick_col = sol_pick_col | ({KW{sol_pick[row]}} & pivot_col_reg[row]);
+      pick_any[row] = pending_reg[row];
+      pick_col[row] = pending_reg[row] ? pivot_col_reg[row] : {KW{1'b0}};
     end
+    for (pick_width = R_MAX; pick_width > 1; pick_width = (pick_width + 1) / 2) begin
+      for (pick_pair = 0; 2 * pick_pair < pick_width; pick_pair = pick_pair + 1) begin
+        if (2 * pick_pair + 1 < pick_width) begin
+          pick_col[pick_pair] = pick_any[2*pick_pair] ? pick_col[2*pick_pair] :
+              pick_col[2*pick_pair+1];
+          pick_any[pick_pair] = pick_any[2*pick_pair] | pick_any[2*pick_pair+1];
+        end else begin
+          pick_col[pick_pair] = pick_col[2*pick_pair];
+          pick_any[pick_pair] = pick_any[2*pick_pair];
+        end
+      end
+    end
+    sol_pick_col = pick_col[0];
   end
 
   always @(posedge clk) begin
@@ -298,10 +346,10 @@ module cq_osd_elim #(
       sol_done_reg  <= 1'b0;
     end else begin
       sol_valid_reg <= sol_busy_reg & (|pending_reg);
-      sol_done_reg  <= sol_busy_reg & ~(|sol_rest);
+      sol_done_reg  <= sol_busy_reg & sol_last;
       if (sol_start) begin
         sol_busy_reg <= 1'b1;
-      end else if (sol_busy_reg & ~(|sol_rest)) begin
+      end else if (sol_busy_reg & sol_last) begin
         sol_busy_reg <= 1'b0;
       end
     end
