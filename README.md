@@ -439,7 +439,8 @@ says otherwise. Each names the make target that measured it.
 | 90% line and branch coverage | 99.3% of lines and 98.6% of branches of `rtl/cq_bp_*.v`, `rtl/cq_osd_*.v` and `rtl/cq_bposd.v`, no exclusion; 16 of the 18 cover points hit, 2 not hit with their reasons | `make coverage` |
 | Mutants | 30 rows drawn over the units, 15 in control logic: 29 killed, 1 waived (m68, whose new text equals the old state value) | `make mutants MUTANT_BLOCK=bposd` |
 | Formal proofs at `CODE = 1` | elimination at `K_MAX = 2`, `R_MAX = 3`, unbounded: `consistent` exactly when the system has a solution, each solution column once, a pivot column below the candidate count, the solution satisfying the original system, and the step bounds; syndrome ring and window control at `W = 2`, `C = 1`, unbounded: ring count, no acceptance into a full ring, frees of held rounds only, C or R at a time, one final window per closing round, window start only after the previous commit and with its last round held, segment order; each through both Yosys front ends | `make formal` |
-BP_SYNTH_ROW
+| 400 MHz at the ASAP7 slow corner | synthesis at full size meets 2.5 ns by the layout estimate (+31.0 ps); with an ideal clock and wires by area the worst path fails by 142.1 ps, in the eliminate unit's pending-row mask (`pending_reg`), after three rounds of path fixes; no layout yet (known issues) | `make synth-bposd` |
+| Posterior and check-state RAMs on 1R1W macros, no behavioural memory above 4,096 bits | 51 `fakeregfile_64x64`, all in the engine (27 for the posterior RAM, 24 for the check-state RAM); flops by unit: engine 13,696, eliminate 35,904, order 10,326, ingest 1,863, commit 900, registers 333, window control 59; 413,154 cells, 63,081 registers, 66,594.6 um2; no divider or latch | `make synth-bposd` |
 
 ## Known issues
 
@@ -601,9 +602,15 @@ or a step not yet built.
   earliest rounds. Uniform bins of 8 were the second attempt. Most of the
   remaining gap is windows invalid by the K limit or inconsistent, and the
   windowing itself. `CODE = 1` meets the target.
-- The BP+OSD decoder has no layout: `make pnr` does not yet take it, so the
-  400 MHz target rests on synthesis alone (`make synth-bposd`), and neither
-  the routed netlist's equivalence nor a gate-level run has been made. The
+- The BP+OSD decoder has no layout. `make pnr BLOCK=bposd` lays it out
+  unit by unit, but only the register block was run: it met timing, and the
+  equivalence check of its routed netlist failed on registers it could not
+  pair (the event registers that have no reset), which was not looked into.
+  The 400 MHz target therefore rests on synthesis alone
+  (`make synth-bposd`), whose worst path with an ideal clock still fails by
+  142.1 ps in the eliminate unit's pending-row mask after three rounds of
+  fixes (the layout estimate meets by 31.0 ps), and no gate-level run has
+  been made. The
   ASAP7 RAM view's read-row register fans out to every read-data bit of a
   one-row RAM, which starts the engine's tightest paths. The view belongs
   to the released blocks and was left unchanged.
