@@ -604,8 +604,8 @@ or a step not yet built.
   windowing itself. `CODE = 1` meets the target.
 - The BP+OSD decoder has no layout. `make pnr BLOCK=bposd` lays it out
   unit by unit, but only the register block was run: it met timing, and the
-  equivalence check of its routed netlist failed on registers it could not
-  pair (the event registers that have no reset), which was not looked into.
+  equivalence check of its routed netlist reported a difference at the APB
+  read data with registers it could not pair, which was not looked into.
   The 400 MHz target therefore rests on synthesis alone
   (`make synth-bposd`), whose worst path with an ideal clock still fails by
   142.1 ps in the eliminate unit's pending-row mask after three rounds of
