@@ -224,7 +224,7 @@ following table.
 | `test-dv_seq` | 2 | | `make -C dv/seq test`: the sequencer's testbench at `D = 17` with coverage, at `D = 3`, and across the time wrap |
 | `test-dv_system` | 2 | | `make -C dv/system test`: one build of the system with coverage, which runs the 17 cases |
 | `test-dv_bposd` | 2 | | `make -C dv/bposd test`: the BP+OSD testbench in its builds `c0z` and `c1x`, both with coverage, which hold both codes and both check types |
-| `mutants` | 8 | `test-dv`, `test-dv_seq` | `make mutants`: every row of the mutant table |
+| `mutants` | 8 | `test-dv`, `test-dv_seq`, `test-dv_bposd` | `make mutants`: every row of the mutant table |
 | `formal` | 2 | | `make formal`: every proof and cover of `formal/Makefile` |
 | `lint` | 2 | | `make lint elab` |
 | `test-dv_perf` | 2 | | `make -C dv/perf perf`: the decoder's measured targets on their own build |
