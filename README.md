@@ -398,8 +398,8 @@ measured it.
 | Round formation: last result beat at t, both `m_syn_*_tvalid` by t + 8 | t + 6, also at most 6 cycles over 1,299 rounds of the stream runs | `make test` (`dv/seq` `lat_round`), `make perf-seq-stream` |
 | Result: the later last status beat at t, `m_result_tvalid` by t + 16 | t + 4 | `make test` (`dv/seq` `lat_result`), `make perf-seq-stream` |
 | Feed-forward: BRANCH on the decoded logical after n segments | the first command of the path 8 to 10 cycles after the deciding decoder's status beat, both bases | `make test` (`dv/system` `feed_forward`) |
-| 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +108.8 ps of setup slack at WC and +9.1 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+55.0 ps), and the worst path with an ideal clock has +20.3 ps, in the core's command-time add | `make pnr BLOCK=sequencer`, `make synth-seq` |
-| Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 87,367 cells, 13,187 registers, 20,185.9 um2; no divider or latch | `make synth-seq` |
+| 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +125.2 ps of setup slack at WC and +10.0 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+11.0 ps), and the worst path with an ideal clock misses by 47.5 ps, in the core's tag to anchor path (known issues) | `make pnr BLOCK=sequencer`, `make synth-seq` |
+| Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 87,332 cells, 13,224 registers, 20,204.8 um2; no divider or latch | `make synth-seq` |
 | Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 proved equivalent (m61, at `D = 3`, 5 and 17 for both check types), measured before the summary overrun and the removal of the dead fetch and stall logic; not rerun on the current RTL (see the known issues) | `make mutants`, `make -C dv/mutants equiv-m61` |
 | Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on; all 62 tests of `dv/seq` pass on the netlist | `make gate`, `make gate-seq-smoke SEQ_GATE_TEST=all` |
 | Formal proofs at D = 3 | timed queue at depth 4, unbounded: every command released or dropped once in push order, a drop only of a conditional command, never before its timestamp by the wrapped time order, a flush keeps only the presented command, and the count matches; frame tracker, unbounded: results in experiment order, each with its own experiment's summaries, the summary, raw-logical and result queues within four, and no summary dropped while each decoder ends only started experiments; round slots, bounded at 16 cycles: slots handed over in tag order, once per allocation, holding results only from beats of their own tag; round credit with the former and both round FIFOs at depth 4, unbounded: at most the FIFO depth reserved, every reserved round owed, in the former or in a FIFO, one round or skip per entry, no write into a full FIFO, and words in write order; each passes through both Yosys front ends | `make formal` |
@@ -410,12 +410,12 @@ The layout figures of `make pnr BLOCK=sequencer` are given in the next
 table, in the units of the decoder's table. Every net is routed, the router
 reports no DRC violation, every port has a minimum and a maximum delay,
 and the equivalence checker proves the routed netlist equal to the RTL.
-The run took 8.2 minutes on three flow cores, with synthesis and the
+The run took 8.1 minutes on three flow cores, with synthesis and the
 equivalence check.
 
 | Unit | Area um2 | Cells | Macros | Setup WC | Hold BC | Setup BC | Hold WC |
 |---|---|---|---|---|---|---|---|
-| `cq_sequencer` (whole) | 21,432.4 | 100,257 | 12 | 108.8 | 9.1 | 536.4 | 39.9 |
+| `cq_sequencer` (whole) | 21,494.3 | 100,939 | 12 | 125.2 | 10.0 | 514.5 | 47.0 |
 
 The M5 tracks over the open pin strip of each register-file macro are
 blocked before detailed routing (`pnr/macro_pin_strip.tcl`), because the
@@ -464,8 +464,8 @@ or a step not yet built.
   corners, hold is repaired to a 10 ps margin with 20 ps of hold
   uncertainty, and no separate DRC or LVS deck is run on the GDS. The
   sequencer is laid out whole with the same port budgets, and its hold
-  slack at BC (+9.1 ps) ends under the 10 ps repair margin, because
-  detailed routing takes some of it (`make pnr BLOCK=sequencer`).
+  slack at BC (+10.0 ps) ends at the 10 ps repair margin, with nothing to
+  spare (`make pnr BLOCK=sequencer`).
 - The gate-level run covers the synthesized netlists, not the routed ones,
   with one top-level test of each block (`smoke` for the decoder,
   `noise_z_reset` for the sequencer) and the reset from unknown state
@@ -532,11 +532,13 @@ or a step not yet built.
   failed it at depth 8 (step 17), but at depth 8 pdr did not finish in
   5 minutes, nor a 20-cycle bounded run in 400 s, so `make formal` runs
   depth 4. In simulation the FIFO checker asserts the order of every word.
-- The sequencer's synthesis meets 2.5 ns with little margin: +55.0 ps by
-  the layout estimate and +20.3 ps with an ideal clock on the core's
-  command-time add (`pt_reg` to `push_time_reg`), a figure that moved by
-  tens of ps with unrelated edits of the core (`make synth-seq`). No path
-  fails after layout, so none was changed.
+- The sequencer's synthesis meets 2.5 ns with little margin: +11.0 ps by
+  the layout estimate, and with an ideal clock the core's path from
+  `tag_reg` to `anchor_reg` misses by 47.5 ps (`make synth-seq`). Before
+  the removal of the unreachable fetch arms the same figure was +20.3 ps,
+  on the command-time add, and it moves by tens of ps with unrelated
+  edits of the core. No path fails after layout (+125.2 ps at WC), so
+  none was changed.
 - The summary queues hold four entries, and a START waits while four
   experiments are unjoined. `s_frame_*_tready` looks at the count at the
   start of a cycle and the summary is pushed a cycle after its status beat,
@@ -572,16 +574,12 @@ or a step not yet built.
   for the same ancilla. With a latency of 200 to 800 cycles and 400-cycle
   rounds, 2,206 of 2,304 such CPLAYs were dropped as feedback late, as the
   model predicts, so the system case `active_reset` uses 1,200-cycle rounds.
-- The sequencer's mutant and coverage figures, and its synthesis, layout
-  and gate-level figures, were measured before the summary overrun
-  (ERRORS bit 10, CNT_OVERRUN) was added and the unreachable fetch arms
-  and collector stall path were removed. None of `make mutants
-  MUTANT_BLOCK=sequencer`, `make coverage`, `make synth-seq`,
-  `make pnr BLOCK=sequencer` and `make gate` has been run on the current
-  RTL. The rows of `dv/mutants/mutants.tsv` follow their moved lines, the
-  four exclusions of the removed lines are gone, and the cover points
-  `c_seq_summary_full_*` and `c_seq_summary_drop_*`, which the test
-  `summary_overrun` is written to reach, have no measured hits.
+- The sequencer's gate-level figures were measured before the summary
+  overrun (ERRORS bit 10, CNT_OVERRUN) was added and the unreachable fetch
+  arms and collector stall path were removed, and `make gate` has not been
+  run on the current RTL. `make synth-seq` and `make pnr BLOCK=sequencer`
+  were rerun on it (figures above), and its mutant and coverage figures
+  come from the `make ci` run given in section CI steps.
 - CI does not fit a two-core machine. `.ci/run` held to two cores took
   122.7 minutes (table in section CI steps), against the aim of 80 minutes
   and the limit of 120, with 232 minutes of CPU time. Every check stayed
