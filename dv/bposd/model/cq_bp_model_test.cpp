@@ -177,8 +177,8 @@ void test_sizes() {
   Build b0 = default_build(0, 0), b1 = default_build(1, 0);
   check(b0.M() == 72 && b0.N() == 144 && b0.V() == 216 && b0.F() == 5, "code0 sizes");
   check(b1.M() == 36 && b1.N() == 72 && b1.V() == 108 && b1.F() == 3, "code1 sizes");
-  check(b0.fixed_cycles() == 714 && b0.I_MAX() == 34, fmt("code0 fixed %d, I_MAX %d", b0.fixed_cycles(), b0.I_MAX()));
-  check(b1.fixed_cycles() == 380 && b1.I_MAX() == 63, fmt("code1 fixed %d, I_MAX %d", b1.fixed_cycles(), b1.I_MAX()));
+  check(b0.fixed_cycles() == 715 && b0.I_MAX() == 34, fmt("code0 fixed %d, I_MAX %d", b0.fixed_cycles(), b0.I_MAX()));
+  check(b1.fixed_cycles() == 381 && b1.I_MAX() == 63, fmt("code1 fixed %d, I_MAX %d", b1.fixed_cycles(), b1.I_MAX()));
 }
 
 // ----------------------------------------------------------------------------
