@@ -403,7 +403,7 @@ measured it.
 | Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 proved equivalent (m61, at `D = 3`, 5 and 17 for both check types), measured before the summary overrun and the removal of the dead fetch and stall logic; not rerun on the current RTL (see the known issues) | `make mutants`, `make -C dv/mutants equiv-m61` |
 | Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on; all 62 tests of `dv/seq` pass on the netlist | `make gate`, `make gate-seq-smoke SEQ_GATE_TEST=all` |
 | Formal proofs at D = 3 | timed queue at depth 4, unbounded: every command released or dropped once in push order, a drop only of a conditional command, never before its timestamp by the wrapped time order, a flush keeps only the presented command, and the count matches; frame tracker, unbounded: results in experiment order, each with its own experiment's summaries, the summary, raw-logical and result queues within four, and no summary dropped while each decoder ends only started experiments; round slots, bounded at 16 cycles: slots handed over in tag order, once per allocation, holding results only from beats of their own tag; round credit with the former and both round FIFOs at depth 4, unbounded: at most the FIFO depth reserved, every reserved round owed, in the former or in a FIFO, one round or skip per entry, no write into a full FIFO, and words in write order; each passes through both Yosys front ends | `make formal` |
-| 90% line and branch coverage | 100.0% of 1,017 lines and 100.0% of 354 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` (9 lines excluded by 6 rows), from the sequencer's testbench and the system cases, and 94 of the then 96 sequencer cover points hit, measured before the summary overrun and the removal of the dead fetch and stall logic; not rerun on the current RTL, which has 2 exclusion rows and 98 cover points (see the known issues) | `make coverage` |
+| 90% line and branch coverage | 100.0% of 1,004 lines and 100.0% of 358 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` with no exclusion, from the sequencer's testbench and the system cases, and all 98 sequencer cover points of the test plan hit | `make coverage` (in `make ci`) |
 | Tests | the sequencer's testbench: 200 runs pass, 0 known failures (66 tests at `D = 17`, 67 at `D = 3` and 67 across the time wrap), among them `clear_race`, `time_wrap`, `start_stall` (ten experiments with `m_result_tready` low), `closing_room`, `summary_overrun` (a fifth summary dropped and counted on each type), and `sq02` and `sq05` for the abort alignments of the design review; the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` (`make -C dv/seq test`, with `pslverr` and `summary_overrun` from a rerun of its three builds after their last edit; `make -C dv/system test`) |
 
 The layout figures of `make pnr BLOCK=sequencer` are given in the next
@@ -436,7 +436,7 @@ says otherwise. Each names the make target that measured it.
 | OSD limits: at most one window in 1,000 invalid because of `K_MAX`, `E_MAX` or `R_MAX`, over at least 3,000 windows in the model | Z checks 2.67e-4 (8 K-limit, 0 row-limit, 5 inconsistent of 30,000 windows, 2,818 ran OSD), X checks 3.33e-4 (10, 0 and 6 of 30,000, 2,768 ran OSD) | `make -C dv/bposd/model osd-limits` |
 | Every window bit-exact with the model (iterations, convergence, OSD use and reason, every committed bit, the carry, segment order) and zero residual syndrome of every valid experiment | checked on every window of every test; 49 runs pass in `make test` (builds `c0z` and `c1x`, both codes and both check types), 1 listed known failure (`osd_row_limit` at `CODE = 1`, no stimulus) | `make test` (`make -C dv/bposd test`) |
 | Cycle budget of the specification, section 6.2 | every step of every window within its bound, checked by the window checker in every test | `make test` |
-| 90% line and branch coverage | 99.3% of lines and 98.6% of branches of `rtl/cq_bp_*.v`, `rtl/cq_osd_*.v` and `rtl/cq_bposd.v`, no exclusion; 16 of the 18 cover points hit, 2 not hit with their reasons | `make coverage` |
+| 90% line and branch coverage | 98.6% of 833 lines and 98.0% of 299 branches of `rtl/cq_bp_*.v`, `rtl/cq_osd_*.v` and `rtl/cq_bposd.v`, no exclusion; 16 of the 18 cover points hit, 2 not hit with their reasons | `make coverage` (in `make ci`) |
 | Mutants | 30 rows drawn over the units, 15 in control logic: 29 killed, 1 waived (m68, whose new text equals the old state value) | `make mutants MUTANT_BLOCK=bposd` |
 | Formal proofs at `CODE = 1` | elimination at `K_MAX = 2`, `R_MAX = 3`, unbounded: `consistent` exactly when the system has a solution, each solution column once, a pivot column below the candidate count, the solution satisfying the original system, and the step bounds; syndrome ring and window control at `W = 2`, `C = 1`, unbounded: ring count, no acceptance into a full ring, frees of held rounds only, C or R at a time, one final window per closing round, window start only after the previous commit and with its last round held, segment order; each through both Yosys front ends | `make formal` |
 | 400 MHz at the ASAP7 slow corner | synthesis at full size meets 2.5 ns by the layout estimate (+31.0 ps); with an ideal clock and wires by area the worst path fails by 142.1 ps, in the eliminate unit's pending-row mask (`pending_reg`), after three rounds of path fixes; no layout yet (known issues) | `make synth-bposd` |
