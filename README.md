@@ -627,8 +627,9 @@ or a step not yet built.
   only while windows average at most 1,200 cycles.
 - `make test` runs the BP+OSD testbench in the builds `c0z` and `c1x`,
   which cover both codes and both check types between them; `c0x` and
-  `c1z` run with `make -C dv/bposd test-all` (last run: every test passed
-  in all four builds before the OSD and register timing fixes). The unit
+  `c1z` run with `make -C dv/bposd test-all`, whose last run on the
+  current RTL passed in all four builds before the test `status_ring` was
+  added; `status_ring` has run in `c0z`, `c1z` and `c1x`. The unit
   testbenches of the engine (`dv/bposd/engine`) and of the OSD units
   (`dv/bposd/osd`) and the register test are not in `make test`, for their
   build time. The testbench counts a logical flip of a valid experiment
