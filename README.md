@@ -434,7 +434,7 @@ says otherwise. Each names the make target that measured it.
 | Latency: every window's status beat within 2,400 cycles of its last round and each window within 1,400 cycles of its start, final and forced-OSD windows included | Z checks: worst 1,114 cycles from the last round and 1,113 from the start over 45 windows (18 final, 8 ran OSD, 4 forced to stop at `E_MAX`); X checks 1,119 and 1,118 | `make perf-bposd-latency` |
 | Accuracy in the model at p = q = 1%, 36 rounds: windowed failure rate per experiment within 1.25 times that of whole-experiment BP and OSD-0, at least 100 reference failures | missed: Z checks 1.294 (132 windowed and 102 reference failures in 29,760 experiments), X checks 1.420 (142 and 100 in 34,080 experiments); at `CODE = 1` the ratio is 1.036 and 0.960 | `make -C dv/bposd/model accuracy`, `accuracy-code1` |
 | OSD limits: at most one window in 1,000 invalid because of `K_MAX`, `E_MAX` or `R_MAX`, over at least 3,000 windows in the model | Z checks 2.67e-4 (8 K-limit, 0 row-limit, 5 inconsistent of 30,000 windows, 2,818 ran OSD), X checks 3.33e-4 (10, 0 and 6 of 30,000, 2,768 ran OSD) | `make -C dv/bposd/model osd-limits` |
-| Every window bit-exact with the model (iterations, convergence, OSD use and reason, every committed bit, the carry, segment order) and zero residual syndrome of every valid experiment | checked on every window of every test; 49 runs pass in `make test` (builds `c0z` and `c1x`, both codes and both check types), 1 listed known failure (`osd_row_limit` at `CODE = 1`, no stimulus) | `make test` (`make -C dv/bposd test`) |
+| Every window bit-exact with the model (iterations, convergence, OSD use and reason, every committed bit, the carry, segment order) and zero residual syndrome of every valid experiment | checked on every window of every test; 51 runs pass in `make test` (builds `c0z` and `c1x`, both codes and both check types), 1 listed known failure (`osd_row_limit` at `CODE = 1`, no stimulus) | `make test` (`make -C dv/bposd test`) |
 | Cycle budget of the specification, section 6.2 | every step of every window within its bound, checked by the window checker in every test | `make test` |
 | 90% line and branch coverage | 98.6% of 833 lines and 98.0% of 299 branches of `rtl/cq_bp_*.v`, `rtl/cq_osd_*.v` and `rtl/cq_bposd.v`, no exclusion; 16 of the 18 cover points hit, 2 not hit with their reasons | `make coverage` (in `make ci`) |
 | Mutants | 30 rows drawn over the units, 15 in control logic: 29 killed, 1 waived (m68, whose new text equals the old state value) | `make mutants MUTANT_BLOCK=bposd` |
