@@ -275,30 +275,36 @@ at depth 28 took 239 s with yices and 231 s with btormc, a difference
 within the spread of that machine, so it stays on yices. The other proofs
 were not timed with other engines.
 
-`.ci/run` was timed on a clean clone with an empty HOME, held to two cores
-(`taskset -c 0,1`, so `nproc` gives 2), at commit 3ba2c23. The clone was
-moved on to commit c6808fd (the mutant copies' options and the coverage
-report's tables) before the mutant and coverage steps started, and no step
-that had started read a file that this changed. The later commits (the
-testbench builds' slow code at `-O0`, the kill column from this run's
-mutants, and the sequencer's `D = 5` build left out of `make test`) were
-not timed on two cores. Each step's wall clock and CPU time is given in
-the following table, from the step table that `make ci` prints. The
-eight-core column is left for a later measurement.
+`.ci/run` was timed twice on a clean clone with an empty HOME. The
+two-core run was held to two cores (`taskset -c 0,1`, so `nproc` gives 2)
+at commit 3ba2c23, before the BP+OSD decoder joined CI; the clone was moved
+on to commit c6808fd (the mutant copies' options and the coverage report's
+tables) before the mutant and coverage steps started, and no step that had
+started read a file that this changed. The later cuts (the testbench
+builds' slow code at `-O0`, the kill column, the sequencer's `D = 5` build
+left out of `make test`) were not timed on two cores. The eight-core run
+was made at commit 9c7a33b with every block. Its only failure was the
+BP+OSD model test's own expectation of the fixed cycle sum, which still
+held the value from before the BP hand-off cycle; the expectation was
+corrected after the run and the suite passes alone (188 passed, 0
+failed). Each step's wall clock and CPU time is given in the following
+table, from the step table that `make ci` prints.
 
-| Step | Start | Wall clock, 2 cores | CPU time, 2 cores | Result | Wall clock, 8 cores |
+| Step | Wall clock, 2 cores | CPU time, 2 cores | Wall clock, 8 cores | CPU time, 8 cores | Result, 8 cores |
 |---|---|---|---|---|---|
-| `test-dv` | 0:00 | 35:17 | 41:13 | passed, 195 runs | to be measured |
-| `test-dv_seq` | 0:00 | 23:51 | 14:45 | passed, 263 runs (with `D = 5`) | to be measured |
-| `test-dv_system` | 23:51 | 58:29 | 29:13 | passed, 17 cases | to be measured |
-| `mutants` | 35:17 | 74:41 | 102:51 | passed, 57 killed, 1 proved equivalent, 2 waived | to be measured |
-| `formal` | 82:20 | 37:22 | 26:31 | passed, 42 proofs and covers | to be measured |
-| `lint` | 109:58 | 9:40 | 6:00 | passed | to be measured |
-| `test-dv_perf` | 109:58 | 12:42 | 9:38 | passed, 7 runs | to be measured |
-| `coverage` | 119:38 | 0:08 | 0:04 | passed, decoder 99.1% of lines and 98.6% of branches, sequencer 100.0% and 100.0%, cover points 64 of 65 and 94 of 96 | to be measured |
-| `test-dv_model` | 119:42 | 2:00 | 1:48 | passed, 6 runs | to be measured |
-| `test-dv_seq_model` | 119:46 | 0:18 | 0:10 | passed, 24 runs | to be measured |
-| `make ci` | | 122:40 | 232:17 | passed, 512 tests | to be measured |
+| `test-dv` | 35:17 | 41:13 | 5:54 | 33:11 | passed, 195 runs |
+| `test-dv_seq` | 23:51 | 14:45 | 6:14 | 6:57 | passed, 200 runs |
+| `test-dv_system` | 58:29 | 29:13 | 14:20 | 16:26 | passed, 17 cases |
+| `test-dv_bposd` | not in the run | | 8:32 | 10:06 | passed, 51 runs, 1 listed known failure |
+| `mutants` | 74:41 | 102:51 | 25:42 | 179:56 | passed, 86 killed, 1 proved equivalent, 3 waived |
+| `formal` | 37:22 | 26:31 | 23:44 | 30:21 | passed, 50 proofs and covers |
+| `lint` | 9:40 | 6:00 | 5:58 | 8:38 | passed |
+| `test-dv_perf` | 12:42 | 9:38 | 9:48 | 12:38 | passed, 7 runs |
+| `coverage` | 0:08 | 0:04 | 0:32 | 0:06 | passed, the three blocks' figures of section Measured results |
+| `test-dv_model` | 2:00 | 1:48 | 3:04 | 2:35 | passed, 6 runs |
+| `test-dv_seq_model` | 0:18 | 0:10 | 0:18 | 0:13 | passed, 25 runs |
+| `test-dv_bposd_model` | not in the run | | 0:18 | 0:14 | failed on the stale expectation (186 passed, 2 failed); 188 passed after the fix |
+| `make ci` | 122:40 | 232:17 | 40:08 | 301:27 | 687 passed, 2 failed (the two above) |
 
 `.ci/run` ended with exit 0 after 7,361 s (122.7 minutes), with the tools
 check and the closing line. The mutant step's CPU time went mostly to the
@@ -400,7 +406,7 @@ measured it.
 | Feed-forward: BRANCH on the decoded logical after n segments | the first command of the path 8 to 10 cycles after the deciding decoder's status beat, both bases | `make test` (`dv/system` `feed_forward`) |
 | 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +125.2 ps of setup slack at WC and +10.0 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+11.0 ps), and the worst path with an ideal clock misses by 47.5 ps, in the core's tag to anchor path (known issues) | `make pnr BLOCK=sequencer`, `make synth-seq` |
 | Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 87,332 cells, 13,224 registers, 20,204.8 um2; no divider or latch | `make synth-seq` |
-| Mutants | 30 rows drawn over the sequencer's units, 15 in control logic: 29 killed, 1 proved equivalent (m61, at `D = 3`, 5 and 17 for both check types), measured before the summary overrun and the removal of the dead fetch and stall logic; not rerun on the current RTL (see the known issues) | `make mutants`, `make -C dv/mutants equiv-m61` |
+| Mutants | 30 rows drawn over the sequencer's units, 15 in control logic, on the current RTL: 29 killed, 1 proved equivalent (m61, at `D = 3`, 5 and 17 for both check types) | `make mutants` (in `make ci`), `make -C dv/mutants equiv-m61` |
 | Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on; all 62 tests of `dv/seq` pass on the netlist | `make gate`, `make gate-seq-smoke SEQ_GATE_TEST=all` |
 | Formal proofs at D = 3 | timed queue at depth 4, unbounded: every command released or dropped once in push order, a drop only of a conditional command, never before its timestamp by the wrapped time order, a flush keeps only the presented command, and the count matches; frame tracker, unbounded: results in experiment order, each with its own experiment's summaries, the summary, raw-logical and result queues within four, and no summary dropped while each decoder ends only started experiments; round slots, bounded at 16 cycles: slots handed over in tag order, once per allocation, holding results only from beats of their own tag; round credit with the former and both round FIFOs at depth 4, unbounded: at most the FIFO depth reserved, every reserved round owed, in the former or in a FIFO, one round or skip per entry, no write into a full FIFO, and words in write order; each passes through both Yosys front ends | `make formal` |
 | 90% line and branch coverage | 100.0% of 1,004 lines and 100.0% of 358 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` with no exclusion, from the sequencer's testbench and the system cases, and all 98 sequencer cover points of the test plan hit | `make coverage` (in `make ci`) |
@@ -437,7 +443,7 @@ says otherwise. Each names the make target that measured it.
 | Every window bit-exact with the model (iterations, convergence, OSD use and reason, every committed bit, the carry, segment order) and zero residual syndrome of every valid experiment | checked on every window of every test; 51 runs pass in `make test` (builds `c0z` and `c1x`, both codes and both check types), 1 listed known failure (`osd_row_limit` at `CODE = 1`, no stimulus) | `make test` (`make -C dv/bposd test`) |
 | Cycle budget of the specification, section 6.2 | every step of every window within its bound, checked by the window checker in every test | `make test` |
 | 90% line and branch coverage | 98.6% of 833 lines and 98.0% of 299 branches of `rtl/cq_bp_*.v`, `rtl/cq_osd_*.v` and `rtl/cq_bposd.v`, no exclusion; 16 of the 18 cover points hit, 2 not hit with their reasons | `make coverage` (in `make ci`) |
-| Mutants | 30 rows drawn over the units, 15 in control logic: 29 killed, 1 waived (m68, whose new text equals the old state value) | `make mutants MUTANT_BLOCK=bposd` |
+| Mutants | 30 rows drawn over the units, 15 in control logic: 29 killed (m97, drawn in place of m83 whose line went in a timing fix, among them), 1 waived (m68, whose new text equals the old state value) | `make mutants` (in `make ci`) |
 | Formal proofs at `CODE = 1` | elimination at `K_MAX = 2`, `R_MAX = 3`, unbounded: `consistent` exactly when the system has a solution, each solution column once, a pivot column below the candidate count, the solution satisfying the original system, and the step bounds; syndrome ring and window control at `W = 2`, `C = 1`, unbounded: ring count, no acceptance into a full ring, frees of held rounds only, C or R at a time, one final window per closing round, window start only after the previous commit and with its last round held, segment order; each through both Yosys front ends | `make formal` |
 | 400 MHz at the ASAP7 slow corner | synthesis at full size meets 2.5 ns by the layout estimate (+31.0 ps); with an ideal clock and wires by area the worst path fails by 142.1 ps, in the eliminate unit's pending-row mask (`pending_reg`), after three rounds of path fixes; no layout yet (known issues) | `make synth-bposd` |
 | Posterior and check-state RAMs on 1R1W macros, no behavioural memory above 4,096 bits | 51 `fakeregfile_64x64`, all in the engine (27 for the posterior RAM, 24 for the check-state RAM); flops by unit: engine 13,696, eliminate 35,904, order 10,326, ingest 1,863, commit 900, registers 333, window control 59; 413,154 cells, 63,081 registers, 66,594.6 um2; no divider or latch | `make synth-bposd` |
@@ -581,16 +587,15 @@ or a step not yet built.
   were rerun on it (figures above), and its mutant and coverage figures
   come from the `make ci` run given in section CI steps.
 - CI does not fit a two-core machine. `.ci/run` held to two cores took
-  122.7 minutes (table in section CI steps), against the aim of 80 minutes
-  and the limit of 120, with 232 minutes of CPU time. Every check stayed
-  in and passed. The largest parts are the mutants (103 minutes of CPU
-  time), the decoder's testbench (41), the system build with its 17 cases
-  (29) and the proofs (27). The cuts made after the timed run (the
-  testbench builds' slow code at `-O0`, the kill column, `D = 5` out of
-  `make test`) were not timed on two cores. A second two-core run was not
-  made, for lack of time. The eight-core time of the current design is not
-  measured.
-
+  122.7 minutes before the BP+OSD decoder joined (table in section CI
+  steps), against the aim of 80 minutes and the limit of 120, with 232
+  minutes of CPU time, every check in and passing. With the BP+OSD decoder
+  the eight-core run takes 301 minutes of CPU time, so two cores would need
+  well over two hours. The largest parts are the mutants (180 minutes of
+  CPU time, of which each BP+OSD row costs several minutes for its CODE 1
+  copy), the decoder's testbench (33), the proofs (30) and the system build
+  with its 17 cases (16). `make ci` on eight cores took 40 minutes, against
+  the 30-minute aim. Only one two-core run was made.
 - The BP+OSD decoder misses its accuracy target in the model at `CODE = 0`:
   the windowed failure rate is 1.294 (Z checks) and 1.420 (X checks) times
   that of whole-experiment decoding, against 1.25
