@@ -194,17 +194,18 @@ tests' total line. The make targets are given in the following table.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every shipped build of both blocks, Verible format and lint of every RTL file, and a Verilog-2005 parse (waivers in `lint/`) |
+| `make lint` | Verilator `-Wall` and slang on every shipped build of the three blocks, Verible format and lint of every RTL file, a Verilog-2005 parse (waivers in `lint/`), and the generated logical table of the BP+OSD decoder against its generator |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the decoder and of four sequencer units at `D = 3` through both Yosys front ends (`formal/`) |
 | `make coverage` | the coverage runs of the testbenches, then line and branch coverage of the decoder's, the sequencer's and the BP+OSD decoder's RTL and the cover points of the test plan, one report section per block (`dv/coverage`) |
-| `make mutants` | the mutant table `dv/mutants/mutants.tsv` of both blocks (deliberate test bugs on copies), the rows of one block with `MUTANT_BLOCK=decoder` or `MUTANT_BLOCK=sequencer` |
+| `make mutants` | the mutant table `dv/mutants/mutants.tsv` of the three blocks (deliberate test bugs on copies), the rows of one block with `MUTANT_BLOCK=decoder`, `sequencer` or `bposd` |
 | `make test` | the decoder's top-level and engine-slice testbenches, the RAM-view test (`dv/Makefile`), its model tests (`dv/model`) and measured targets (`dv/perf`), the sequencer's model test and testbench (`dv/seq`), the short cases of the system testbench (`dv/system`), and the BP+OSD model tests and top-level testbench (`dv/bposd`), ending with one total line |
 | `make synth` | full-size synthesis of the decoder for ASAP7 at the slow corner, with the macro limits per unit |
 | `make synth-seq` | full-size synthesis of the sequencer for ASAP7 at the slow corner |
+| `make synth-bposd` | full-size synthesis of the BP+OSD decoder (`CODE = 0`) for ASAP7 at the slow corner, with flops and macros by unit |
 | `make perf-seq-stream`, `make perf-seq-burst` | the sequencer with two decoders at `D = 17`: the stream and burst targets |
 | `make perf-bposd-stream`, `make perf-bposd-latency` | the BP+OSD stream and latency targets in its four testbench builds |
-| `make pnr` | layout of each decoder unit at full size, with the report check and equivalence of the routed netlist (`UNIT=NAME` for one unit), and with `BLOCK=sequencer` layout of the whole sequencer |
+| `make pnr` | layout of each decoder unit at full size, with the report check and equivalence of the routed netlist (`UNIT=NAME` for one unit), and with `BLOCK=sequencer` layout of the whole sequencer, and with `BLOCK=bposd` of each BP+OSD unit |
 | `make gate` | the synthesized decoder and sequencer: one top-level test of each bit-exact, and reset from unknown state |
 | `make equiv` | equivalence of the synthesized reorder buffer and edge support with their RTL |
 
