@@ -134,8 +134,57 @@ bool row_exhausted(const Bench& bench, const cqbp::WindowResult& r) {
          r.rows_used >= bench.build().R_MAX - 2 && (r.reasons & cqbp::REASON_ROW_LIMIT);
 }
 
-// The first of a few constructed windows whose scan stops at E_MAX
-bool search_row_exhaust(const Bench& bench, const cqbp::Settings& settings, uint64_t seed, Found& found) {
+// Climb score towards the row limit: rows in use and skipped variables, then
+// a stop at E_MAX, then an uncovered defect with it
+int exhaust_score(const cqbp::WindowResult& r) {
+  if (!r.osd_ran) return -1;
+  int score = r.rows_used + 2 * (r.examined - r.candidates);
+  if (r.stop_reason == cqbp::STOP_E) score += r.uncovered ? 2000 : 1000;
+  return score;
+}
+
+// Hill climb from a constructed pattern, toggling one error variable a step
+// and keeping the toggle when the score does not fall. At CODE 1 the
+// isolated errors alone reach K_MAX first, and limit 1 leaves too many data
+// variables in the lowest bin, so the climb runs at limit 2.
+bool climb_row_exhaust(const Bench& bench, const cqbp::Settings& settings, uint64_t seed, int steps, Found& found) {
+  const cqbp::Model& model = bench.model();
+  int W = bench.W(), M = bench.M(), N = bench.N();
+  cqbp::Experiment start = row_exhaust_pattern(bench, seed, 8);
+  std::vector<std::vector<uint8_t>> data = start.data_flips;
+  std::vector<std::vector<uint8_t>> meas = start.meas_flips;
+  auto decode = [&] {
+    cqbp::Experiment experiment = cqbp::make_experiment_from_errors(bench.build(), data, meas);
+    return model.decode_experiment(experiment.rounds, settings).front();
+  };
+  cqbp::Rng rng(seed);
+  cqbp::WindowResult best = decode();
+  int score = exhaust_score(best);
+  for (int step = 0; step < steps && !row_exhausted(bench, best); ++step) {
+    int u = rng.below(W);
+    bool measurement = u + 1 < W && rng.below(4) == 0;
+    uint8_t& bit = measurement ? meas[u][rng.below(M)] : data[u][rng.below(N)];
+    bit ^= 1;
+    cqbp::WindowResult next = decode();
+    if (exhaust_score(next) >= score) {
+      score = exhaust_score(next);
+      best = next;
+    } else {
+      bit ^= 1;
+    }
+  }
+  if (!row_exhausted(bench, best)) return false;
+  found.experiment = cqbp::make_experiment_from_errors(bench.build(), data, meas);
+  found.window = best.window;
+  found.seed = seed;
+  found.result = best;
+  return true;
+}
+
+// The first of a few constructed windows whose scan stops at E_MAX under
+// limit 1, else a climbed one under limit 2. The settings used are returned.
+bool search_row_exhaust(const Bench& bench, uint64_t seed, Found& found, cqbp::Settings& settings) {
+  settings = defaults(bench, 1);
   for (int t = 0; t < 30; ++t) {
     cqbp::Experiment experiment = row_exhaust_pattern(bench, seed + t, 8);
     for (const cqbp::WindowResult& result : bench.model().decode_experiment(experiment.rounds, settings)) {
@@ -147,6 +196,10 @@ bool search_row_exhaust(const Bench& bench, const cqbp::Settings& settings, uint
         return true;
       }
     }
+  }
+  settings = defaults(bench, 2);
+  for (int t = 0; t < 4; ++t) {
+    if (climb_row_exhaust(bench, settings, seed + t, 4000, found)) return true;
   }
   return false;
 }
@@ -321,9 +374,9 @@ bool test_osd_row_limit(const Options& options) {
   uint64_t seed = seed_of(options, 504);
   Bench bench(options, seed);
   bench.reset(3);
-  cqbp::Settings settings = defaults(bench, 1);
+  cqbp::Settings settings;
   Found found;
-  if (!stimulus(bench, search_row_exhaust(bench, settings, seed * 1000, found),
+  if (!stimulus(bench, search_row_exhaust(bench, seed * 1000, found, settings),
                 "no constructed window stops at E_MAX with R_MAX rows in use")) {
     return finish(bench, "osd_row_limit");
   }
@@ -918,12 +971,12 @@ bool test_perf_latency(const Options& options) {
   bench.enforce_latency(true);
   int W = bench.W();
 
-  // Windows that stop at E_MAX under limit 1
-  cqbp::Settings forced = defaults(bench, 1);
+  // Windows that stop at E_MAX under a short limit
   std::vector<Found> dense;
   for (int f = 0; f < 4; ++f) {
     Found found;
-    if (search_row_exhaust(bench, forced, seed * 1000 + f * 97, found)) {
+    cqbp::Settings forced;
+    if (search_row_exhaust(bench, seed * 1000 + f * 97, found, forced)) {
       dense.push_back(found);
       describe("E_MAX window", found, 0.0);
     }
@@ -945,8 +998,8 @@ bool test_perf_latency(const Options& options) {
   stimulus(bench, heavy.size() == 4, "windows running every iteration and OSD elimination");
 
   // Paced noise and the heavy windows at the maximum limit, then the dense
-  // experiments at limit 1,
-  // then noise again, every experiment's settings written before its first round
+  // experiments at their short limit, then noise again, every experiment's
+  // settings written before its first round
   int e = 0;
   for (int n = 0; n < 5; ++n) {
     bench.add_experiment(cqbp::make_experiment(bench.build(), W + 3 * n + 1, 0.01, 0.01, seed * 100 + e++), kPaced);
@@ -959,16 +1012,17 @@ bool test_perf_latency(const Options& options) {
   int dense_first = 0;
   for (int n = 0; n < 5; ++n) dense_first += W + 3 * n + 1;
   for (const Found& found : heavy) dense_first += static_cast<int>(found.experiment.rounds.size());
+  ApbOp limit_write;
+  limit_write.write = true;
+  limit_write.addr = bpreg::kIterLimit;
   int noise_again = dense_first;
-  for (const Found& found : dense) noise_again += static_cast<int>(found.experiment.rounds.size());
-  ApbOp limit_one;
-  limit_one.write = true;
-  limit_one.addr = bpreg::kIterLimit;
-  limit_one.data = 1;
-  bench.apb_before_beat(dense_first, limit_one);
-  ApbOp limit_max = limit_one;
-  limit_max.data = static_cast<uint32_t>(bench.I_MAX());
-  bench.apb_before_beat(noise_again, limit_max);
+  for (const Found& found : dense) {
+    limit_write.data = static_cast<uint32_t>(found.result.settings.limit);
+    bench.apb_before_beat(noise_again, limit_write);
+    noise_again += static_cast<int>(found.experiment.rounds.size());
+  }
+  limit_write.data = static_cast<uint32_t>(bench.I_MAX());
+  bench.apb_before_beat(noise_again, limit_write);
   bench.run(4000000);
   int emax = 0;
   for (const cqbp::WindowResult& r : bench.expected()) emax += r.osd_ran && r.examined == bench.build().E_MAX;
