@@ -66,7 +66,30 @@ void cq_bp_probe_carry(int done, int word0, int word1, int word2) {
   if (active_bench) active_bench->on_carry(done != 0, words);
 }
 
+void cq_bp_probe_ring(int accept, int free_valid) {
+  if (active_bench) active_bench->on_ring(accept != 0, free_valid != 0);
+}
+
+void cq_bp_probe_stream(int start, int source, int sol_done) {
+  if (active_bench) active_bench->on_stream(start != 0, source != 0, sol_done != 0);
+}
+
 void Bench::on_window_start() { start_now_ = true; }
+
+void Bench::on_ring(bool accept, bool free_valid) {
+  if (free_valid) free_cycles_.push_back(cycle_);
+  if (accept && free_valid) ++accepts_at_free_;
+}
+
+void Bench::on_stream(bool start, bool source, bool sol_done) {
+  if (start && source) {
+    osd_commit_cycles_.push_back(cycle_);
+    if (!sol_done_cycles_.empty() && cycle_ > sol_done_cycles_.back() && cycle_ - sol_done_cycles_.back() <= 8) {
+      ++stream_before_start_;
+    }
+  }
+  if (sol_done) sol_done_cycles_.push_back(cycle_);
+}
 
 void Bench::on_carry(bool done, const uint32_t words[3]) {
   for (int c = 0; c < M(); ++c) carry_now_[c] = (words[c / 32] >> (c % 32)) & 1u;
@@ -159,6 +182,8 @@ int Bench::add_experiment(const cqbp::Experiment& experiment, int interval) {
 }
 
 void Bench::apb_before_beat(int beat, const ApbOp& op) { plan_.at(beat).before.push_back(op); }
+
+void Bench::set_interval(int beat, int interval) { plan_.at(beat).interval = interval; }
 
 void Bench::at_accept(int beat, std::function<void()> action) { accept_actions_.emplace(beat, action); }
 
@@ -309,6 +334,10 @@ void Bench::reset(int cycles, bool access_in_first_cycle) {
   segments_.clear();
   starts_.clear();
   commit_carry_.clear();
+  free_cycles_.clear();
+  sol_done_cycles_.clear();
+  osd_commit_cycles_.clear();
+  accepts_at_free_ = stream_before_start_ = 0;
   expected_.clear();
   accept_cycle_.clear();
   words_.clear();

@@ -109,6 +109,7 @@ class Bench {
                      int interval);
   int add_experiment(const cqbp::Experiment& experiment, int interval);
   void apb_before_beat(int beat, const ApbOp& op);
+  void set_interval(int beat, int interval);
   void at_accept(int beat, std::function<void()> action);
   void at_cycle(uint64_t when, std::function<void()> action);
   void at_window_start(int window, std::function<void()> action);
@@ -164,6 +165,15 @@ class Bench {
   int experiments_residual() const { return experiments_residual_; }  // valid ones, residual syndrome checked
   int logical_flips() const { return logical_flips_; }
 
+  // Ring frees and solution streams seen by the probes since the last reset.
+  // A stream before its start is an OSD commit start 1 to 8 cycles after
+  // the end of a solution stream.
+  const std::vector<uint64_t>& free_cycles() const { return free_cycles_; }
+  const std::vector<uint64_t>& sol_done_cycles() const { return sol_done_cycles_; }
+  const std::vector<uint64_t>& osd_commit_cycles() const { return osd_commit_cycles_; }
+  int accepts_at_free() const { return accepts_at_free_; }
+  int streams_before_start() const { return stream_before_start_; }
+
   // Outcome tally of the checked windows
   struct Tally {
     int converged = 0, osd = 0, osd_ok = 0, inconsistent = 0, k_limit = 0, row_limit = 0, unconverged = 0,
@@ -174,6 +184,8 @@ class Bench {
   // Probe calls
   void on_window_start();
   void on_carry(bool done, const uint32_t words[3]);
+  void on_ring(bool accept, bool free_valid);
+  void on_stream(bool start, bool source, bool sol_done);
 
  private:
   struct PlannedBeat {
@@ -273,6 +285,8 @@ class Bench {
   bool start_now_ = false;
   std::vector<std::vector<uint8_t>> commit_carry_;  // carry in the cycle after each commit done
   bool done_pending_ = false;
+  std::vector<uint64_t> free_cycles_, sol_done_cycles_, osd_commit_cycles_;
+  int accepts_at_free_ = 0, stream_before_start_ = 0;
 
   // Scoreboard
   std::vector<cqbp::WindowResult> expected_;  // per global segment, filled as experiments are checked

@@ -834,6 +834,125 @@ bool test_status_ring(const Options& options) {
 }
 
 // ============================================================================
+// Ring and commit timing
+// ============================================================================
+// A round accepted in the cycle that a commit frees ring slots. Rounds
+// without errors come 4 cycles apart, except the round after a window's last
+// round. In a first experiment that round waits long enough to give the
+// delay from a window's last round to its free. In a second one it is aimed
+// at that delay, a cycle later from window to window.
+bool test_accept_at_free(const Options& options) {
+  uint64_t seed = seed_of(options, 2201);
+  Bench bench(options, seed);
+  bench.reset(3);
+  int W = bench.W(), C = bench.C();
+  const int paced = 4, slow = 100;
+  auto send = [&](int windows, uint64_t experiment_seed, const std::function<int(int)>& after_window) {
+    int rounds = W + windows * C;
+    int first = bench.planned_beats();
+    bench.add_experiment(cqbp::make_experiment(bench.build(), rounds, 0.0, 0.0, experiment_seed), paced);
+    for (int k = 0; k < windows; ++k) {
+      bench.set_interval(first + bench.window_last_round(rounds, k) + 1, after_window(k));
+    }
+    bench.run(100000);
+    return first + bench.window_last_round(rounds, 1);
+  };
+
+  int last = send(2, seed, [slow](int) { return slow; });
+  if (!stimulus(bench, bench.free_cycles().size() >= 2, "ring frees of the measuring experiment")) {
+    return finish(bench, "accept_at_free");
+  }
+  int delay = static_cast<int>(bench.free_cycles()[1] - bench.accept_cycle(last));
+  std::printf("  accept_at_free: a window's free %d cycles after its last round\n", delay);
+  if (!stimulus(bench, delay > 2 && delay < slow, "a free between two rounds")) return finish(bench, "accept_at_free");
+
+  send(5, seed + 1, [delay](int k) { return delay + k - 2; });
+  std::printf("  accept_at_free: %d rounds accepted in a free cycle\n", bench.accepts_at_free());
+  stimulus(bench, bench.accepts_at_free() > 0, "a round accepted in the cycle of a ring free");
+  return finish(bench, "accept_at_free");
+}
+
+// An OSD window whose commit waits for the segment ahead, held on m_frame.
+// The commit must not start before that segment's status beat is taken. The
+// first pass holds the segment past the bounds of the window's steps ahead
+// of its commit, as given by its iterations and examined variables. If
+// the solution stream ends while it is held, the passes after it release the
+// segment so that the commit starts 2, 4 and 7 cycles after the stream's
+// end. If the stream waits for the commit, no commit can start after its
+// stream's end, and the test says so.
+bool test_osd_commit_held(const Options& options) {
+  uint64_t seed = seed_of(options, 2301);
+  Bench bench(options, seed);
+  bench.reset(3);
+  cqbp::Settings settings = defaults(bench, 1);
+  Found found;
+  double rate = 0;
+  auto consistent = [](const cqbp::WindowResult& r) { return r.final && r.osd_ran && r.reasons == 0; };
+  if (!stimulus(bench, search_dense(bench, bench.W(), settings, seed * 1000, 40, consistent, found, &rate),
+                "no single window with a consistent OSD")) {
+    return finish(bench, "osd_commit_held");
+  }
+  describe("osd_commit_held", found, rate);
+  write_settings(bench, settings);
+  cqbp::Experiment lead = cqbp::make_experiment(bench.build(), 1, 0.0, 0.0, seed);
+
+  // One pass, the segment ahead released `release` cycles after the OSD
+  // window starts
+  uint64_t start = 0;
+  size_t streams = 0;
+  bool ended_held = false;
+  auto pass = [&](int release) {
+    bench.hold_output(true);
+    int window = bench.planned_segments() + 1;
+    bench.add_experiment(lead, 0);
+    bench.add_experiment(found.experiment, 0);
+    streams = bench.sol_done_cycles().size();
+    bench.at_window_start(window, [&bench, &start, &streams, &ended_held, release] {
+      start = bench.cycle();
+      bench.at_cycle(start + release, [&bench, &streams, &ended_held] {
+        ended_held = bench.sol_done_cycles().size() > streams;
+        bench.hold_output(false);
+      });
+    });
+    bench.run(100000);
+    bool ok = bench.sol_done_cycles().size() > streams && !bench.osd_commit_cycles().empty();
+    if (ok && bench.osd_commit_cycles().back() < start + release) {
+      bench.fail("OSD commit started " + std::to_string(bench.osd_commit_cycles().back() - start) +
+                 " cycles after the window start, before the segment ahead was released");
+    }
+    return ok;
+  };
+
+  const cqbp::Build& build = bench.build();
+  int held = (build.W + 4) + found.result.iterations * (build.W + 8) + 1 + (build.W + found.result.examined + 16) +
+             (2 * build.K_MAX + 8) + (build.K_MAX + 8);
+  if (!stimulus(bench, pass(held), "an OSD commit after the held segment")) return finish(bench, "osd_commit_held");
+  int end = static_cast<int>(bench.sol_done_cycles().back() - start);
+  int commit = static_cast<int>(bench.osd_commit_cycles().back() - start);
+  int columns = 0;
+  for (uint8_t bit : found.result.correction) columns += bit & 1;
+  std::printf("  osd_commit_held: segment ahead released %d cycles after the window start, stream of %d columns "
+              "ended %d cycles after it (%s), commit started %d cycles after it\n",
+              held, columns, end, ended_held ? "while held" : "after the release", commit);
+  if (!ended_held) {
+    std::printf("  osd_commit_held: the solution stream waits for the commit, so no commit starts after its "
+                "stream's end\n");
+    return finish(bench, "osd_commit_held");
+  }
+
+  int delay = commit - held;
+  for (int gap : {2, 4, 7}) {
+    if (bench.stopped()) break;
+    pass(std::max(0, end + gap - delay));
+    int measured = static_cast<int>(bench.osd_commit_cycles().back() - bench.sol_done_cycles().back());
+    std::printf("  osd_commit_held: aimed at %d cycles, commit started %d cycles after the stream's end\n", gap,
+                measured);
+  }
+  stimulus(bench, bench.streams_before_start() > 0, "an OSD commit start 1 to 8 cycles after its stream's end");
+  return finish(bench, "osd_commit_held");
+}
+
+// ============================================================================
 // Reset and enable
 // ============================================================================
 // Resets at random points of a stream, each followed by an access on every
@@ -1059,6 +1178,8 @@ void register_tests() {
   registry.push_back({"register_access", test_register_access, "default"});
   registry.push_back({"register_errors", test_register_errors, "default"});
   registry.push_back({"status_ring", test_status_ring, "default"});
+  registry.push_back({"accept_at_free", test_accept_at_free, "default"});
+  registry.push_back({"osd_commit_held", test_osd_commit_held, "default"});
   registry.push_back({"reset_mid_stream", test_reset_mid_stream, "default"});
   registry.push_back({"reset_one_cycle", test_reset_one_cycle, "default"});
   registry.push_back({"enable_toggle", test_enable_toggle, "default"});
