@@ -45,6 +45,7 @@ struct Found {
   cqbp::Experiment experiment;
   int window = -1;
   uint64_t seed = 0;
+  bool climbed = false;
   cqbp::WindowResult result;
 };
 
@@ -177,6 +178,7 @@ bool climb_row_exhaust(const Bench& bench, const cqbp::Settings& settings, uint6
   found.experiment = cqbp::make_experiment_from_errors(bench.build(), data, meas);
   found.window = best.window;
   found.seed = seed;
+  found.climbed = true;
   found.result = best;
   return true;
 }
@@ -206,7 +208,9 @@ bool search_row_exhaust(const Bench& bench, uint64_t seed, Found& found, cqbp::S
 
 void describe(const char* what, const Found& found, double p) {
   const cqbp::WindowResult& r = found.result;
-  std::string source = p > 0.0 ? "noise at p = q = " + std::to_string(p) : std::string("constructed errors");
+  std::string source = p > 0.0          ? "noise at p = q = " + std::to_string(p)
+                       : found.climbed ? std::string("climbed errors")
+                                       : std::string("constructed errors");
   std::printf("  %s: %s, seed %llu, window %d: iterations %d, converged %d, osd %d, reasons %u, "
               "candidates %d, rows %d, examined %d, stop %d, uncovered %d\n",
               what, source.c_str(), static_cast<unsigned long long>(found.seed), found.window, r.iterations, r.converged,
