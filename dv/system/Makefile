@@ -66,9 +66,24 @@ $(SYS_LIST): $(DEC_LIST) $(SEQ_LIST)
 # and the cover points, and each run writes its data in its own folder under
 # coverage/, from which the cases give the coverage report the sequencer's
 # data from the system (dv/coverage).
-COVERAGE_VFLAGS ?= --coverage-line --coverage-user
+COVERAGE_VFLAGS ?= --coverage-line --coverage-user $(COVERAGE_OFF)
 
-$(SYS_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh $(ROOT)/rtl/cq_seq_time.vh \
+# Coverage stays off outside the sequencer's files, because the coverage
+# report reads only those and the c_seq_ points from these runs. Points in
+# both decoders, the RAM wrappers and the decoder checkers would only add
+# build and run time.
+COVERAGE_OFF := $(BUILD)/coverage_off.vlt
+
+$(COVERAGE_OFF): $(SYS_LIST)
+	@mkdir -p $(BUILD)
+	{ echo '`verilator_config'; \
+	  for file in $$(grep -h '^rtl/.*\.v$$' $(SYS_LIST) | grep -v -e '^rtl/cq_seq_' -e '^rtl/cq_sequencer\.v$$'); do \
+	    echo "coverage_off -file \"*$$file\""; \
+	  done; \
+	  echo 'coverage_off -file "*/dv/checkers/*"'; \
+	  echo 'coverage_off -file "*/dv/system/*"'; } > $@
+
+$(SYS_BIN): $(SYS_LIST) $(COVERAGE_OFF) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh $(ROOT)/rtl/cq_seq_time.vh \
             $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(BUILD)/top
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(COVERAGE_VFLAGS) --top-module cq_system_top --Mdir $(BUILD)/top \
