@@ -19,7 +19,7 @@ MAKEFLAGS += --jobs=$(JOBS) --no-print-directory
 # and the slow code is compiled at -O0 (dv/Makefile).
 CXX_OPT   := -O2
 VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
-             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(CXX_OPT)"
+             --build-jobs 4 -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(CXX_OPT)"
 RUN_FLAGS := +verilator+rand+reset+2
 
 # ----------------------------------------------------------------------------
