@@ -15,13 +15,17 @@ VERILATOR ?= verilator
 JOBS      ?= 3
 MAKEFLAGS += --jobs=$(JOBS) --no-print-directory
 
-# The harness compiles at -O2 for any host, so -march=native is never given.
+# The harness compiles for any host, so -march=native is never given.
 # Verilator's slow code (construction, initial and settle) runs once and is
-# compiled at -O0. The -O2 goes in OPT_FAST, not in -CFLAGS, which would
-# override OPT_SLOW; only the simulator's builds take it in -CFLAGS.
+# compiled at -O0. The fast code and the harness are compiled at -O1: the
+# two decoders' evaluation is grouped into one or two files of several
+# megabytes, which take about five times as long at -O2 and run no faster.
+# The options go in OPT_FAST, not in -CFLAGS, which would override
+# OPT_SLOW; only the simulator's builds take -O2 in -CFLAGS.
 CXX_OPT   := -O2
+FAST_OPT  := -O1
 VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
-             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(CXX_OPT)"
+             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(FAST_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(CXX_OPT)"
 RUN_FLAGS := +verilator+rand+reset+2
 
 SEED_ARG   = $(if $(SEED),+seed=$(SEED))
