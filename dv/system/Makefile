@@ -15,13 +15,17 @@ VERILATOR ?= verilator
 JOBS      ?= 3
 MAKEFLAGS += --jobs=$(JOBS) --no-print-directory
 
-# The harness compiles at -O2 for any host, so -march=native is never given.
+# The harness compiles for any host, so -march=native is never given.
 # Verilator's slow code (construction, initial and settle) runs once and is
-# compiled at -O0. The -O2 goes in OPT_FAST, not in -CFLAGS, which would
-# override OPT_SLOW; only the simulator's builds take it in -CFLAGS.
+# compiled at -O0. The fast code and the harness are compiled at -O1: the
+# two decoders' evaluation is grouped into one or two files of several
+# megabytes, which take about five times as long at -O2 and run no faster.
+# The options go in OPT_FAST, not in -CFLAGS, which would override
+# OPT_SLOW; only the simulator's builds take -O2 in -CFLAGS.
 CXX_OPT   := -O2
+FAST_OPT  := -O1
 VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
-             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(CXX_OPT)"
+             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(FAST_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(CXX_OPT)"
 RUN_FLAGS := +verilator+rand+reset+2
 
 SEED_ARG   = $(if $(SEED),+seed=$(SEED))
@@ -66,9 +70,24 @@ $(SYS_LIST): $(DEC_LIST) $(SEQ_LIST)
 # and the cover points, and each run writes its data in its own folder under
 # coverage/, from which the cases give the coverage report the sequencer's
 # data from the system (dv/coverage).
-COVERAGE_VFLAGS ?= --coverage-line --coverage-user
+COVERAGE_VFLAGS ?= --coverage-line --coverage-user $(COVERAGE_OFF)
 
-$(SYS_BIN): $(SYS_LIST) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh $(ROOT)/rtl/cq_seq_time.vh \
+# Coverage stays off outside the sequencer's files, because the coverage
+# report reads only those and the c_seq_ points from these runs. Points in
+# both decoders, the RAM wrappers and the decoder checkers would only add
+# build and run time.
+COVERAGE_OFF := $(BUILD)/coverage_off.vlt
+
+$(COVERAGE_OFF): $(SYS_LIST)
+	@mkdir -p $(BUILD)
+	{ echo '`verilator_config'; \
+	  for file in $$(grep -h '^rtl/.*\.v$$' $(SYS_LIST) | grep -v -e '^rtl/cq_seq_' -e '^rtl/cq_sequencer\.v$$'); do \
+	    echo "coverage_off -file \"*$$file\""; \
+	  done; \
+	  echo 'coverage_off -file "*/dv/checkers/*"'; \
+	  echo 'coverage_off -file "*/dv/system/*"'; } > $@
+
+$(SYS_BIN): $(SYS_LIST) $(COVERAGE_OFF) $(call list_files,$(DEC_LIST)) $(call list_files,$(SEQ_LIST)) $(ROOT)/rtl/cq_seq_defs.vh $(ROOT)/rtl/cq_seq_time.vh \
             $(WRAPPERS) $(DEC_CHECKERS) $(SEQ_CHECKERS) $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(BUILD)/top
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(COVERAGE_VFLAGS) --top-module cq_system_top --Mdir $(BUILD)/top \
