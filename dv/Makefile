@@ -44,6 +44,33 @@ ENGINE_HDRS  := $(DV_DIR)/tb/bits.h
 CXX_INCLUDES := -I$(DV_DIR)/model -I$(DV_DIR)/tb -I$(ROOT)/include
 
 # ----------------------------------------------------------------------------
+# Shared objects
+# ----------------------------------------------------------------------------
+# The Verilator runtime and the model do not depend on the configuration, so
+# they are compiled once into one archive that every top-level and engine
+# build links, in place of its own copies. The runtime takes the flags of
+# Verilator's own makefile. Coverage is on in the covergroup runtime, whose
+# symbols only the coverage builds pull from the archive.
+VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+COMMON_DIR      := $(BUILD)/common
+COMMON_LIB      := $(COMMON_DIR)/libcq_common.a
+RUNTIME_OBJS    := verilated verilated_dpi verilated_threads verilated_cov verilated_covergroup
+COMMON_OBJS      = $(addsuffix .o,$(RUNTIME_OBJS) $(basename $(notdir $(MODEL_SRCS))))
+COMMON_MAKEFLAGS = VERILATOR_ROOT=$(VERILATOR_ROOT_DIR) VM_COVERAGE=1 VM_SC=0 VM_TIMING=0 VM_TRACE=0 \
+                   VM_TRACE_FST=0 VM_TRACE_VCD=0 VM_TRACE_SAIF=0 VM_VPI=0 VM_PARALLEL_BUILDS=1 \
+                   OPT_FAST=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT) VM_USER_CFLAGS="-std=c++17 $(CXX_INCLUDES)" \
+                   VPATH="$(DV_DIR)/model $(VERILATOR_ROOT_DIR)/include $(VERILATOR_ROOT_DIR)/include/vltstd"
+
+# Builds that link the archive leave out their own runtime objects
+COMMON_VFLAGS    = -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" $(COMMON_LIB)
+
+# Builds whose runs take well under a minute compile their fast code at -O1.
+# On top_d17x that takes 40 s less compile time than -O2, and the runs take
+# about a fifth longer.
+LOW_OPT_BUILDS  := top_d17x top_d5x top_d5z-m32 top_d5z-e1 top_d5z-r16 engine_d5z engine_d5z-m32
+build_opt        = $(if $(filter $(1),$(LOW_OPT_BUILDS)),-MAKEFLAGS "OPT_FAST=-O1")
+
+# ----------------------------------------------------------------------------
 # Build configurations
 # ----------------------------------------------------------------------------
 # A name holds D and the check type (d17z, d5x), and optionally -m32 for a
@@ -79,19 +106,19 @@ SIM_BIN    = $(BUILD)/sim_$(1)/Vcq_decoder
 # Builds
 # ----------------------------------------------------------------------------
 define top_build
-$(call TOP_BIN,$(1)): $(RTL_LIST) $$(RTL_FILES) $$(CHECKERS) $(TB_SRCS) $(TB_HDRS) $$(MODEL_SRCS) $$(MODEL_HDRS) \
+$(call TOP_BIN,$(1)): $(RTL_LIST) $$(RTL_FILES) $$(CHECKERS) $(TB_SRCS) $(TB_HDRS) $$(MODEL_HDRS) $(COMMON_LIB) \
                       $(if $(call cfg_coverage,$(1)),$(COVERAGE_DUMP))
 	@mkdir -p $(BUILD)/top_$(1)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(call cfg_coverage,$(1)) --top-module cq_decoder --Mdir $(BUILD)/top_$(1) \
-	  $(call cfg_flags,$(1)) -f $(RTL_LIST) $$(CHECKERS) $(TB_SRCS) $$(MODEL_SRCS) \
+	  $(call cfg_flags,$(1)) -f $(RTL_LIST) $$(CHECKERS) $(TB_SRCS) $$(COMMON_VFLAGS) $$(call build_opt,top_$(1)) \
 	  > $(BUILD)/top_$(1).build.log 2>&1 || (tail -40 $(BUILD)/top_$(1).build.log; exit 1)
 endef
 
 define engine_build
-$(call ENGINE_BIN,$(1)): $(RTL_LIST) $$(RTL_FILES) $$(CHECKERS) $(ENGINE_SRCS) $(ENGINE_HDRS) $$(MODEL_SRCS) $$(MODEL_HDRS)
+$(call ENGINE_BIN,$(1)): $(RTL_LIST) $$(RTL_FILES) $$(CHECKERS) $(ENGINE_SRCS) $(ENGINE_HDRS) $$(MODEL_HDRS) $(COMMON_LIB)
 	@mkdir -p $(BUILD)/engine_$(1)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --top-module cq_cluster_engine --Mdir $(BUILD)/engine_$(1) \
-	  $(call cfg_flags,$(1),engine) -f $(RTL_LIST) $$(CHECKERS) $(ENGINE_SRCS) $$(MODEL_SRCS) \
+	  $(call cfg_flags,$(1),engine) -f $(RTL_LIST) $$(CHECKERS) $(ENGINE_SRCS) $$(COMMON_VFLAGS) $$(call build_opt,engine_$(1)) \
 	  > $(BUILD)/engine_$(1).build.log 2>&1 || (tail -40 $(BUILD)/engine_$(1).build.log; exit 1)
 endef
 
@@ -107,6 +134,11 @@ endef
 $(foreach c,$(TOP_CONFIGS),$(eval $(call top_build,$(c))))
 $(foreach c,$(ENGINE_CONFIGS),$(eval $(call engine_build,$(c))))
 $(foreach c,$(SIM_CONFIGS),$(eval $(call sim_build,$(c))))
+
+$(COMMON_LIB): $(MODEL_SRCS) $(MODEL_HDRS)
+	mkdir -p $(COMMON_DIR) && $(MAKE) -C $(COMMON_DIR) -f $(VERILATOR_ROOT_DIR)/include/verilated.mk $(COMMON_MAKEFLAGS) $(COMMON_OBJS) \
+	  > $(BUILD)/common.build.log 2>&1 || (tail -40 $(BUILD)/common.build.log; exit 1)
+	cd $(COMMON_DIR) && rm -f $@ && $(AR) rcs $@ $(COMMON_OBJS)
 
 .PHONY: build build-top build-engine build-sim
 build-top: $(foreach c,$(TOP_CONFIGS),$(call TOP_BIN,$(c)))
@@ -128,7 +160,7 @@ TOP_TESTS := random_paced random_b2b budget core_edge_chain corner_cluster final
 # so they run at D = 17 and in the -m32 build only. seam_overflow runs a case
 # file written for the -m32 build, in that build alone. The simulator runs two
 # tests of its own build, d17z included, which builds in seconds.
-RUNS := top_d5z_smoke top_d5x_smoke top_d5z_all top_d5x_all \
+RUNS := top_d5z_all top_d5x_all \
         top_d5z-m32_all top_d5z-e1_all top_d5z-r16_all top_d5z_seq_wrap \
         $(addprefix top_d17z_,$(TOP_TESTS)) \
         top_d17z_random_b2b.s2 top_d17z_random_b2b.s3 top_d17z_random_paced.s2 \
@@ -163,7 +195,12 @@ run-$(1): $(BUILD)/logs/$(1).log
 	@$(DV_DIR)/summary.sh $$<
 endef
 
-$(foreach r,$(RUNS),$(eval $(call run_rule,$(r))))
+# The all runs of d5z and d5x begin with the smoke test, on the same build and
+# seed and with a model and context of its own, so make test leaves out the
+# smoke runs of those builds, which test-smoke keeps.
+SMOKE_RUNS := top_d5z_smoke top_d5x_smoke
+
+$(foreach r,$(RUNS) $(SMOKE_RUNS),$(eval $(call run_rule,$(r))))
 
 # ASAP7 RAM views on the macro models, whose read data is valid for one
 # cycle only
