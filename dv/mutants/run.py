@@ -3,13 +3,29 @@
 # run.py : runs every mutant of the table against its test
 # ============================================================================
 """A row is killed when a test that passes on the unchanged RTL fails on the
-copy, by a mismatch, the cycle watchdog, a bound assertion or a crash. A build
-error and a wall-clock time-out are no kill. The test column may name several
-runs joined by + (top_d5z_all+top_d5x_all); any one of them kills the row, each
-judged against its own baseline, and they run in table order. Sequencer rows
-(seq_d17_all) build through dv/seq/Makefile, BP+OSD rows (bp_c1z_all, or
-bp_c1z_NAME for one test) through dv/bposd/Makefile, the decoder's through
-dv/Makefile.
+mutated RTL, by a mismatch, the cycle watchdog, a bound assertion or a crash.
+A build error and a wall-clock time-out are no kill. The test column may name
+several runs joined by + (top_d5z_all+top_d5x_all); any one of them kills the
+row, each judged against its own baseline, and they run in table order.
+Sequencer rows (seq_d17_all) build through dv/seq/Makefile, BP+OSD rows
+(bp_c1z_all, or bp_c1z_NAME for one test) through dv/bposd/Makefile, the
+decoder's through dv/Makefile.
+
+The rows are deliberate test bugs, applied to copies of rtl/ under
+build/mutants/ and never to rtl/ itself. Each configuration of the test column
+(top_d5z, engine_d5z, seq_d17, bp_c1z, ...) gets one copy, built once, that
+holds every row of that configuration. Each row's line there carries both its
+old and its new text behind a selector, (cq_mutant == 75) ? (new) : (old),
+and each mutated module declares cq_mutant and reads it at start-up from the
+file cq_mutant.sel in the folder the simulation runs in. Only row N's own run
+folder holds that file, with N in it, so every other run of the copy, and
+any run without the file, behaves exactly as the RTL. A row whose line shape
+the selector does not take (a line of a function used for a parameter, or a
+right shift, divide or power whose width the other branch could change) is
+applied alone to a copy of its own, as is every row with --own-copies. When a
+configuration's copy does not build, its rows fall back to copies of their
+own, and results.txt says so.
+
 The kill column names the test that killed the row on its last recorded run,
 as RUN:TEST. That test runs first and alone, and only when it does not kill
 does the whole run follow, which stops at its first failing test. The baseline
@@ -332,25 +348,306 @@ def baseline(tests_needed, run_flags, args):
 
 
 # ============================================================================
+# Schemata
+# ============================================================================
+# Every row of one configuration (top_d5z, seq_d17, bp_c1z, ...) is written
+# into one copy of rtl/ under build/mutants/, behind a selector that is off
+# unless the run names that row. The testbenches pass on no plusarg of their
+# own, so the selector is read from a file in the run folder, which only the
+# row's own run folder holds.
+SELECTOR = "cq_mutant"
+SELECTOR_FILE = "cq_mutant.sel"
+SELECTOR_DECLARATION = [
+    "integer %s;" % SELECTOR,
+    "integer %s_file;" % SELECTOR,
+    "initial begin",
+    "  %s = 0;" % SELECTOR,
+    "  %s_file = $fopen(\"%s\", \"r\");" % (SELECTOR, SELECTOR_FILE),
+    "  if (%s_file != 0) begin" % SELECTOR,
+    "    if ($fscanf(%s_file, \"%%d\", %s) != 1) %s = 0;" % (SELECTOR, SELECTOR, SELECTOR),
+    "    $fclose(%s_file);" % SELECTOR,
+    "  end",
+    "end",
+]
+
+LVALUE = r"[A-Za-z_]\w*(?:\s*\[[^\]\[]*\])*"
+IF_HEAD = re.compile(r"^((?:end\s+)?(?:else\s+)?if\s*)\(")
+CONTINUOUS = re.compile(r"^(assign\s+%s\s*=(?!=)|wire\b[^=;]*[A-Za-z_]\w*\s*=(?!=))\s*(.*);$" % LVALUE)
+PROCEDURAL = re.compile(r"^(%s\s*(?:<=|=)(?!=))\s*(.*);$" % LVALUE)
+# A right shift, divide, modulo or power takes its low bits from the width of
+# its operands, which the other branch of the selector could widen.
+WIDTH_BOUND = re.compile(r">>|/|%|\*\*")
+
+
+def selector_of(row):
+    """The number that selects the row, from its id (m75 gives 75), or None."""
+    match = re.match(r"^m0*(\d+)$", row["id"])
+    return int(match.group(1)) if match and int(match.group(1)) > 0 else None
+
+
+def closing_paren(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return -1
+
+
+def expression(text):
+    """True when text is one whole expression: balanced and without a statement end."""
+    depth = 0
+    for char in text:
+        depth += {"(": 1, ")": -1}.get(char, 0)
+        if depth < 0:
+            return False
+    return depth == 0 and ";" not in text and not re.search(r"\b(begin|end|if|else)\b", text) and text.strip() != ""
+
+
+def choose(number, new, old):
+    return "((%s == %d) ? (%s) : (%s))" % (SELECTOR, number, new.strip(), old.strip())
+
+
+def selected_line(old, new, number):
+    """The line that holds both texts behind selector number, or None when the
+    line shape is not one the schemata take."""
+    old, new = old.strip(), new.strip()
+    if WIDTH_BOUND.search(old) or WIDTH_BOUND.search(new):
+        return None
+
+    # if (condition), alone, before begin or before one statement
+    heads = [IF_HEAD.match(old), IF_HEAD.match(new)]
+    if heads[0] or heads[1]:
+        if not (heads[0] and heads[1]) or heads[0].group(1) != heads[1].group(1):
+            return None
+        ends = [closing_paren(old, heads[0].end() - 1), closing_paren(new, heads[1].end() - 1)]
+        if min(ends) < 0:
+            return None
+        conditions = [old[heads[0].end() : ends[0]], new[heads[1].end() : ends[1]]]
+        rests = [old[ends[0] + 1 :].strip(), new[ends[1] + 1 :].strip()]
+        if not all(expression(condition) for condition in conditions):
+            return None
+        head = heads[0].group(1)
+        if rests[0] == rests[1] and rests[0] in ("", "begin"):
+            return "%s(%s)%s" % (head, choose(number, conditions[1], conditions[0]), " " + rests[0] if rests[0] else "")
+        if rests[0] == rests[1] and conditions[0] != conditions[1]:
+            if not PROCEDURAL.match(rests[0]):
+                return None
+            return "%s(%s) %s" % (head, choose(number, conditions[1], conditions[0]), rests[0])
+        if conditions[0] == conditions[1]:
+            statement = selected_line(rests[0], rests[1], number)
+            if statement is None or IF_HEAD.match(statement):
+                return None
+            return "%s(%s) %s" % (head, conditions[0], statement)
+        return None
+
+    # assign, wire with initialiser, procedural assignment
+    for shape in (CONTINUOUS, PROCEDURAL):
+        texts = [shape.match(old), shape.match(new)]
+        if texts[0] and texts[1]:
+            if texts[0].group(1) != texts[1].group(1):
+                return None
+            if not (expression(texts[0].group(2)) and expression(texts[1].group(2))):
+                return None
+            return "%s %s;" % (texts[0].group(1), choose(number, texts[1].group(2), texts[0].group(2)))
+        if texts[0] or texts[1]:
+            return None
+    return None
+
+
+def module_scope(lines, number):
+    """(end of the port list, function name) of line number: the index of the
+    line that closes the module header, and the function that holds the line,
+    if any."""
+    header_end = None
+    depth = 0
+    started = False
+    function = None
+    for index, text in enumerate(lines[: number - 1]):
+        code = re.sub(r"//.*", "", text)
+        if header_end is None:
+            if not started and re.match(r"^\s*module\b", code):
+                started = True
+            if started:
+                for char in code:
+                    depth += {"(": 1, ")": -1}.get(char, 0)
+                    if char == ";" and depth == 0:
+                        header_end = index
+                        break
+            continue
+        opening = re.match(r"^\s*function\b(?:\s+automatic)?(?:\s+(?:integer|signed|reg))?(?:\s*\[[^\]]*\])?\s*(\w+)", code)
+        if opening:
+            function = opening.group(1)
+        if re.search(r"\bendfunction\b", code):
+            function = None
+        if re.match(r"^\s*task\b", code):
+            function = "task"
+        if re.search(r"\bendtask\b", code):
+            function = None
+    return header_end, function
+
+
+def schema_line(row, lines):
+    """(new text of the row's line, None) for a row the schemata take, or
+    (None, reason) for one that keeps a copy of its own."""
+    number = selector_of(row)
+    if number is None:
+        return None, "id is not mN"
+    line = int(row["line"])
+    if line > len(lines) or lines[line - 1].strip() != row["old"]:
+        return None, "line gone"
+    header_end, function = module_scope(lines, line)
+    if header_end is None:
+        return None, "line is not inside a module body"
+    if function:
+        # A function called for a parameter must stay constant, so it cannot
+        # read the selector.
+        calls = re.compile(r"\b%s\s*\(" % re.escape(function))
+        if function == "task" or any(re.search(r"\b(localparam|parameter)\b", text) and calls.search(text)
+                                     for text in lines):
+            return None, "line is in a function used for a parameter"
+    text = selected_line(row["old"], row["new"], number)
+    if text is None:
+        return None, "line shape not taken by the schemata"
+    indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+    return indent + text, None
+
+
+class Schema:
+    """One copy of rtl/ for one configuration, with its rows behind selectors."""
+
+    def __init__(self, kind, config, rows):
+        self.kind = kind
+        self.config = config
+        self.name = "%s_%s" % (kind, config)
+        self.copy_dir = os.path.join(WORK, "schema_" + self.name)
+        self.rows = {}
+        self.left = {}
+        self.future = None
+        self.build_seconds = 0.0
+        self.ok = None
+        self.message = ""
+        self.plan(rows)
+
+    def plan(self, rows):
+        texts = {}
+        taken = set()
+        for row in rows:
+            path = os.path.join(ROOT, row["file"])
+            if row["file"] not in texts:
+                with open(path) as handle:
+                    texts[row["file"]] = handle.read().split("\n")
+            line, reason = schema_line(row, texts[row["file"]])
+            if line is not None and (row["file"], row["line"]) in taken:
+                line, reason = None, "its line carries another row of the copy"
+            if line is None:
+                self.left[row["id"]] = reason
+                continue
+            taken.add((row["file"], row["line"]))
+            self.rows[row["id"]] = (row, line)
+
+    def write(self):
+        """Writes the copy with every row behind its selector."""
+        prepare(self.copy_dir)
+        files = {}
+        for row, line in self.rows.values():
+            files.setdefault(row["file"], []).append((int(row["line"]), line))
+        for name, changes in files.items():
+            path = os.path.join(self.copy_dir, name)
+            with open(path) as handle:
+                lines = handle.read().split("\n")
+            for number, text in changes:
+                lines[number - 1] = text
+            header_end, _ = module_scope(lines, len(lines))
+            indent = "  "
+            lines[header_end + 1 : header_end + 1] = ["", indent + "// Mutant selector"] + [
+                indent + text for text in SELECTOR_DECLARATION
+            ]
+            with open(path, "w") as handle:
+                handle.write("\n".join(lines))
+
+    def binary(self):
+        return binary_of(self.copy_dir, self.kind, self.config)
+
+    def build(self, vflags, timeout):
+        begin = time.time()
+        if vflags is None:
+            self.ok, self.message = False, missing_makefile(self.kind)
+        else:
+            self.ok, self.message = build(self.copy_dir, self.kind, self.config, vflags, timeout)
+        self.build_seconds = time.time() - begin
+        return self.ok
+
+
+def plan_schemata(rows):
+    """A schema for each configuration of the test column, over the rows
+    that run a test of it."""
+    grouped = {}
+    for row in rows:
+        if proof_of(row):
+            continue
+        for name in tests_of(row):
+            kind, config, _ = split_test(name)
+            grouped.setdefault((kind, config), [])
+            if row not in grouped[(kind, config)]:
+                grouped[(kind, config)].append(row)
+    return {key: Schema(key[0], key[1], members) for key, members in sorted(grouped.items())}
+
+
+
+# ============================================================================
 # One mutant
 # ============================================================================
-def mutate(row, run_flags, vflags, passing, args):
+def mutate(row, run_flags, vflags, passing, schemata, args):
     begin = time.time()
     result = dict(row)
-    result.update(status="", detail="", seconds=0.0, found="-")
-    copy_dir = os.path.join(WORK, row["id"])
+    result.update(status="", detail="", seconds=0.0, found="-", way="-")
+    run_dir = os.path.join(WORK, row["id"])
 
     # A proved row runs its proof, and its test is not built
     target = proof_of(row)
     if target:
         status, detail = prove(target, args)
-        result.update(status=status, detail=detail)
+        result.update(status=status, detail=detail, way="proof")
         return finish(result, begin)
 
-    prepare(copy_dir)
-    if not apply(row, copy_dir):
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
         result.update(status="line gone", detail="line %s is not the old text" % row["line"])
         return finish(result, begin)
+    if os.path.exists(run_dir):
+        shutil.rmtree(run_dir)
+    os.makedirs(run_dir)
+
+    # The row's selector in its run folder, read by every schema copy it runs
+    number = selector_of(row)
+    if number is not None:
+        with open(os.path.join(run_dir, SELECTOR_FILE), "w") as handle:
+            handle.write("%d\n" % number)
+
+    # The binary of one test: the schema copy of its configuration when the
+    # row is in it and the copy built, or else a copy of the row's own
+    copy_dir = os.path.join(run_dir, "copy")
+    ways = []
+
+    def binary_for(name):
+        kind, config, _ = split_test(name)
+        schema = schemata.get((kind, config))
+        if schema is not None and row["id"] in schema.rows:
+            if schema.future.result():
+                ways.append("schema " + schema.name)
+                return True, "", schema.binary()
+        if not os.path.exists(copy_dir):
+            prepare(copy_dir)
+            apply(row, copy_dir)
+        ways.append("own copy " + "%s_%s" % (kind, config))
+        ok, message = build(copy_dir, kind, config, vflags[kind], args.build_timeout)
+        return ok, message, binary_of(copy_dir, kind, config)
 
     # Build and run each test, the run of the recorded kill first; the first
     # that kills decides the row
@@ -360,12 +657,14 @@ def mutate(row, run_flags, vflags, passing, args):
         names = [kill[0]] + [name for name in names if name != kill[0]]
     verdicts = []
     for name in names:
-        verdict = judge(copy_dir, name, run_flags, vflags, passing, args, kill[1] if kill and kill[0] == name else None)
+        first = kill[1] if kill and kill[0] == name else None
+        verdict = judge(run_dir, name, binary_for, run_flags, vflags, passing, args, first)
         verdicts.append((name, verdict[:2]))
         if verdict[0] == "killed":
             if verdict[2]:
                 result["found"] = "%s:%s" % (name, verdict[2])
             break
+    result["way"] = ", ".join(sorted(set(ways))) or "-"
     killed = [(name, v) for name, v in verdicts if v[0] == "killed"]
     several = "+" in row["test"]
     if killed:
@@ -413,14 +712,14 @@ def prove(target, args):
     return "equivalent", "make %s: %d checks exit 0" % (target, len(checks))
 
 
-def judge(copy_dir, name, run_flags, vflags, passing, args, first=None):
-    """(status, detail, killing test) of one test of a row on the mutated copy.
+def judge(run_dir, name, binary_for, run_flags, vflags, passing, args, first=None):
+    """(status, detail, killing test) of one test of a row on its mutated binary.
 
     With first, that test runs alone before the whole run."""
     kind, config, test = split_test(name)
     if vflags[kind] is None:
         return "no baseline", missing_makefile(kind), None
-    ok, message = build(copy_dir, kind, config, vflags[kind], args.build_timeout)
+    ok, message, binary = binary_for(name)
     if not ok:
         # A build that fails on the unchanged RTL as well says nothing of the row.
         good, note = passing.result()[name]
@@ -434,7 +733,7 @@ def judge(copy_dir, name, run_flags, vflags, passing, args, first=None):
     # The recorded kill alone; a time-out or a pass leaves the row to the whole run
     if first in good:
         status, tests, reasons, reason = run(
-            copy_dir, kind, config, first, run_flags[kind], args.timeout, name + ".kill.log", {first}
+            run_dir, kind, config, first, run_flags[kind], args.timeout, name + ".kill.log", {first}, binary
         )
         if status == "stopped" or tests.get(first) == "FAIL":
             why = reasons.get(first)
@@ -444,7 +743,7 @@ def judge(copy_dir, name, run_flags, vflags, passing, args, first=None):
 
     # Run; a failure seen before a time-out still kills
     status, tests, reasons, reason = run(
-        copy_dir, kind, config, test, run_flags[kind], args.timeout, name + ".log", set(good)
+        run_dir, kind, config, test, run_flags[kind], args.timeout, name + ".log", set(good), binary
     )
     if status in ("timeout", "stopped"):
         failed = [test_name for test_name in good if tests.get(test_name) == "FAIL"]
@@ -476,12 +775,22 @@ def finish(result, begin):
 # ============================================================================
 # Report
 # ============================================================================
-def report(results, passing, elapsed, out):
+def report(results, passing, schemata, elapsed, out):
     lines = []
     for name, (good, note) in sorted(passing.items()):
         count = len(good) if good else 0
         lines.append("baseline %s: %d tests pass%s" % (name, count, ", " + note if note else ""))
     lines.append("")
+    for schema in schemata.values():
+        if schema.rows:
+            state = "built in %.0f s" % schema.build_seconds if schema.ok else "does not build, " + schema.message
+            lines.append("schema %s: %d rows behind selectors, %s" % (schema.name, len(schema.rows), state))
+        if schema.ok is False:
+            lines.append("  its rows ran in copies of their own")
+        for row_id, reason in sorted(schema.left.items()):
+            lines.append("  %s in a copy of its own: %s" % (row_id, reason))
+    if schemata:
+        lines.append("")
     lines.append("%-4s %-18s %-7s %-16s %-15s %6s  %s" % ("id", "unit", "class", "operator", "result", "time", "detail"))
     for result in results:
         status = result["status"]
@@ -581,6 +890,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds of one test run")
     parser.add_argument("--build-timeout", type=int, default=2400, help="wall-clock seconds of one build")
     parser.add_argument("--keep", action="store_true", help="keep the build folders of the mutants")
+    parser.add_argument("--own-copies", action="store_true", help="build every row in a copy of its own")
     parser.add_argument("--results", default=os.path.join(WORK, "results.txt"))
     parser.add_argument("--apply-to", default="", help="write a copy of rtl/ with the row of --only applied, and stop")
     parser.add_argument("--record", action="store_true", help="write the kills of the last run into the kill column")
@@ -646,11 +956,24 @@ def main():
         vflags[kind] += COPY_VFLAGS
     os.makedirs(WORK, exist_ok=True)
 
-    # The baseline builds beside the first mutants and is waited for before judging
+    # One schema copy per configuration, unless every row is to keep a copy
+    # of its own. The largest builds go first.
+    schemata = {} if args.own_copies else plan_schemata(rows)
+    for schema in schemata.values():
+        if schema.rows:
+            schema.write()
+    cost = {"bp": 0, "top": 1, "seq": 2, "engine": 3}
+    order = sorted((s for s in schemata.values() if s.rows), key=lambda s: (cost.get(s.kind, 4), s.name))
+
+    # The baseline builds beside the first mutants and is waited for before
+    # judging. The schema builds are queued ahead of the rows, so a row that
+    # waits for its schema never holds up that schema's build.
     with concurrent.futures.ThreadPoolExecutor(max_workers=1) as single:
         passing = single.submit(baseline, needed, run_flags, args)
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            futures = [pool.submit(mutate, row, run_flags, vflags, passing, args) for row in rows]
+            for schema in order:
+                schema.future = pool.submit(schema.build, vflags.get(schema.kind), args.build_timeout)
+            futures = [pool.submit(mutate, row, run_flags, vflags, passing, schemata, args) for row in rows]
             results = []
             for future in futures:
                 result = future.result()
@@ -661,7 +984,7 @@ def main():
         for result in results:
             if result["found"] != "-":
                 handle.write("%s\t%s\n" % (result["id"], result["found"]))
-    ok = report(results, passing, time.time() - begin, args.results)
+    ok = report(results, passing, schemata, time.time() - begin, args.results)
     return 0 if ok else 1
 
 
