@@ -182,8 +182,9 @@ CI_STEPS   = $(foreach step,$(CI_SHARES),$(step)$(call ci_after,$(word 1,$(subst
              $(addsuffix :2,$(filter-out $(CI_LISTED),$(TEST_NAMES:%=test-%)))
 
 # Compiler cache
-# The mutant builds compile the same testbench and Verilator runtime again
-# for every row, so ccache serves them from build/ccache where it is found.
+# The mutant builds compile the same testbench and Verilator runtime once
+# per configuration again, and once more for each row that keeps a copy of
+# its own, so ccache serves them from build/ccache where it is found.
 ifneq ($(shell command -v ccache 2>/dev/null),)
 export OBJCACHE       ?= ccache
 export CCACHE_DIR     ?= $(abspath $(BUILD_DIR))/ccache

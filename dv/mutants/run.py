@@ -879,6 +879,7 @@ def record(path):
 
 
 def main():
+    global WORK, KILLS
     parser = argparse.ArgumentParser(description="Run the mutant table.")
     parser.add_argument("--table", default=TABLE)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="mutants at once")
@@ -891,10 +892,14 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=2400, help="wall-clock seconds of one build")
     parser.add_argument("--keep", action="store_true", help="keep the build folders of the mutants")
     parser.add_argument("--own-copies", action="store_true", help="build every row in a copy of its own")
-    parser.add_argument("--results", default=os.path.join(WORK, "results.txt"))
+    parser.add_argument("--work", default=WORK, help="folder of the copies, logs and results")
+    parser.add_argument("--results", default="", help="results file, WORK/results.txt by default")
     parser.add_argument("--apply-to", default="", help="write a copy of rtl/ with the row of --only applied, and stop")
     parser.add_argument("--record", action="store_true", help="write the kills of the last run into the kill column")
     args = parser.parse_args()
+    WORK = os.path.abspath(args.work)
+    KILLS = os.path.join(WORK, "kills.tsv")
+    args.results = args.results or os.path.join(WORK, "results.txt")
 
     if args.record:
         return record(args.table)
@@ -977,7 +982,7 @@ def main():
             results = []
             for future in futures:
                 result = future.result()
-                print("  %s %s %s" % (result["id"], result["status"], result["detail"]), flush=True)
+                print("  %s %s (%s) %s" % (result["id"], result["status"], result["way"], result["detail"]), flush=True)
                 results.append(result)
         passing = passing.result()
     with open(KILLS, "w") as handle:
