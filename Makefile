@@ -197,8 +197,13 @@ ci:
 	  --total test-total $(CI_STEPS)
 
 # Lint and the synthesis lint share the macro stubs, so they are one step.
+# The D = 17 decoder builds take most of its time, so they are named first:
+# with two jobs, the last target to start is then a short one.
+LINT_FIRST := $(foreach build,d17 asap7,lint-verilator-$(build) elab-$(build) lint-slang-$(build)) \
+              $(foreach build,seq_d17 seq_asap7,lint-verilator-$(build) elab-$(build) lint-slang-$(build))
+
 ci-step-lint:
-	$(MAKE) --no-print-directory -k -j$(CI_STEP_JOBS) --output-sync=target lint elab
+	$(MAKE) --no-print-directory -k -j$(CI_STEP_JOBS) --output-sync=target $(LINT_FIRST) lint elab
 
 ci-step-formal:
 	$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_STEP_JOBS)
