@@ -17,9 +17,16 @@ JOBS      ?= 4
 # compile costs less in all than an optimized one. At -O1 a coverage build
 # takes over six CPU-minutes, most of it in the one file that registers the
 # coverage points, against under two at -O0. -march=native is never given.
-CXX_OPT   ?= -O0
-VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
-             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=$(CXX_OPT) OPT_GLOBAL=$(CXX_OPT)"
+CXX_OPT    ?= -O0
+OPT_SLOW   ?= $(CXX_OPT)
+OPT_GLOBAL ?= $(CXX_OPT)
+
+# Precompiled headers are not built. With few jobs the model compiles as one
+# fast and one slow file, so the two headers take about as long to
+# precompile as they save.
+NO_PCH    := VK_PCH_I_FAST= VK_PCH_I_SLOW= -o Vcq_bposd__pch.h.fast.gch -o Vcq_bposd__pch.h.slow.gch
+VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique --build-jobs $(JOBS) \
+             -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=$(OPT_SLOW) OPT_GLOBAL=$(OPT_GLOBAL) $(NO_PCH)"
 RUN_FLAGS := +verilator+rand+reset+2
 
 # The Verilator runtime and the harness are the same in every build, so
@@ -88,7 +95,7 @@ $(call rtl_bin,$(1)): $(RTL_LIST) $$(RTL_FILES) $(RTL_INCS) $$(CHECKERS) $$(PROB
 	@mkdir -p $(BUILD)/$(1)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(call build_coverage,$(1)) --top-module cq_bposd --Mdir $(BUILD)/$(1) \
 	  -GCODE=$(call cfg_code,$(1)) -GCHECK_TYPE=$(call cfg_ct,$(1)) +incdir+$(ROOT)/rtl \
-	  -CFLAGS "-std=c++17 $(CXX_OPT) $(CXX_INCLUDES) -DCQ_BP_CODE=$(call cfg_code,$(1)) \
+	  -CFLAGS "-std=c++17 $(CXX_INCLUDES) -DCQ_BP_CODE=$(call cfg_code,$(1)) \
 	  -DCQ_BP_CHECK_TYPE=$(call cfg_ct,$(1))" \
 	  -f $(RTL_LIST) $$(CHECKERS) $$(PROBES) $(TB_SRCS) $$(MODEL_SRCS) \
 	  > $(BUILD)/$(1).build.log 2>&1 || (tail -40 $(BUILD)/$(1).build.log; exit 1)
@@ -112,15 +119,21 @@ endef
 # ----------------------------------------------------------------------------
 # Entry points
 # ----------------------------------------------------------------------------
-.PHONY: build test test-all test-known perf-bposd-stream perf-bposd-latency coverage-runs coverage-check list clean
+.PHONY: build test test-all test-known perf-bposd-stream perf-bposd-latency coverage-runs coverage-check list clean \
+        logs-cleared $(BUILD_NAMES:%=run-%)
 
 build: $(BINS)
 
-# Each build of TEST_BUILDS once, the builds side by side. The summary ends
-# with the one "N passed, N failed" line.
-test: $(foreach name,$(TEST_BUILDS),$(call rtl_bin,$(name)))
+# Each build of TEST_BUILDS once. A run starts once its own binary is
+# built, and make's job count sets how many go side by side. The summary
+# ends with the one "N passed, N failed" line.
+logs-cleared:
 	@mkdir -p $(BUILD)/logs && rm -f $(BUILD)/logs/run_*.log
-	@$(foreach name,$(TEST_BUILDS),$(call run_one,$(name),,$(TEST)) &) wait
+
+$(BUILD_NAMES:%=run-%): run-%: $(BUILD)/%/Vcq_bposd logs-cleared
+	@$(call run_one,$*,,$(TEST))
+
+test: $(TEST_BUILDS:%=run-%)
 	@$(SUMMARY) $(KNOWN) $(foreach name,$(TEST_BUILDS),$(BUILD)/logs/run_$(name).log)
 
 # The same in all four builds

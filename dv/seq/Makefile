@@ -16,13 +16,24 @@ VERILATOR ?= verilator
 CXX       ?= g++
 JOBS      ?= 3
 
-# The harness compiles at -O2 for any host, so -march=native is never given.
-# Verilator's slow code (construction, initial and settle) runs once and is
-# compiled at -O0. The -O2 goes in OPT_FAST, not in -CFLAGS, which would
-# override OPT_SLOW; only the simulator's builds take it in -CFLAGS.
-CXX_OPT   := -O2
-VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique \
-             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(CXX_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(CXX_OPT)"
+# Options are for any host, so -march=native is never given. The model and
+# harness of a Verilator build compile at OPT_FAST. At -O1 a D = 17 build
+# takes about a third less CPU time than at -O2, more than its runs lose.
+# Verilator's slow code (construction, initial and settle) and its runtime
+# library run little and are compiled at -O0. OPT_FAST must not go in
+# -CFLAGS, which would override OPT_SLOW. The model-only and simulator
+# builds take CXX_OPT.
+CXX_OPT    := -O2
+OPT_FAST   := -O1
+OPT_SLOW   := -O0
+OPT_GLOBAL := -O0
+
+# Precompiled headers are not built. With few jobs the model compiles as one
+# fast and one slow file, so the two headers take about as long to
+# precompile as they save.
+NO_PCH    := VK_PCH_I_FAST= VK_PCH_I_SLOW= -o Vcq_sequencer__pch.h.fast.gch -o Vcq_sequencer__pch.h.slow.gch
+VFLAGS    := --cc --exe --build -Wno-fatal --assert -x-assign unique --x-initial unique --build-jobs $(JOBS) \
+             -MAKEFLAGS "OPT_FAST=$(OPT_FAST) OPT_SLOW=$(OPT_SLOW) OPT_GLOBAL=$(OPT_GLOBAL) $(NO_PCH)"
 RUN_FLAGS := +verilator+rand+reset+2
 
 TEST  ?= all
@@ -158,7 +169,8 @@ check_named = $(if $(filter all,$(TEST)),,if [ -z "$$(ls $(BUILD)/logs/run_*.log
 # ----------------------------------------------------------------------------
 # Entry points
 # ----------------------------------------------------------------------------
-.PHONY: build build-model build-sim build-all test test-seeds test-known test-model test-sim list clean
+.PHONY: build build-model build-sim build-all test test-seeds test-known test-model test-sim list clean logs-cleared \
+        $(BUILD_NAMES:%=run-%) $(BUILD_NAMES:%=run-%-model)
 
 build: $(RTL_BIN)
 build-model: $(foreach name,$(BUILD_NAMES),$(call model_bin,$(name)))
@@ -166,12 +178,25 @@ build-sim: $(SIM_BIN)
 build-all: $(foreach name,$(BUILD_NAMES),$(call rtl_bin,$(name)))
 
 # Every build once: TEST (default all) in the RTL builds of RTL_BUILDS and
-# against the model in the others. The summary ends with the one
+# against the model in the others. Each run starts once its own binary is
+# built, so with two jobs a run overlaps the next build; the coverage build
+# goes first because it takes longest. The summary ends with the one
 # "N passed, N failed" line.
-test: $(foreach name,$(RTL_BUILDS),$(call rtl_bin,$(name))) $(foreach name,$(MODEL_BUILDS),$(call model_bin,$(name)))
+RUNS = $(RTL_BUILDS:%=run-%) $(MODEL_BUILDS:%=run-%-model)
+
+logs-cleared:
 	@mkdir -p $(BUILD)/logs && rm -f $(BUILD)/logs/run_*.log
-	@$(foreach name,$(RTL_BUILDS),$(call run_one,$(call rtl_bin,$(name)),$(BUILD)/logs/run_$(name).log,$(RUN_FLAGS) $(SEED_ARG));)
-	@$(foreach name,$(MODEL_BUILDS),$(call run_one,$(call model_bin,$(name)),$(BUILD)/logs/run_$(name)_model.log,$(SEED_ARG));)
+
+define run_rules
+run-$(1): $(call rtl_bin,$(1)) logs-cleared
+	@$$(call run_one,$(call rtl_bin,$(1)),$(BUILD)/logs/run_$(1).log,$(RUN_FLAGS) $$(SEED_ARG))
+
+run-$(1)-model: $(call model_bin,$(1)) logs-cleared
+	@$$(call run_one,$(call model_bin,$(1)),$(BUILD)/logs/run_$(1)_model.log,$$(SEED_ARG))
+endef
+$(foreach name,$(BUILD_NAMES),$(eval $(call run_rules,$(name))))
+
+test: $(filter $(COVERAGE_BUILDS:%=run-%),$(RUNS)) $(filter-out $(COVERAGE_BUILDS:%=run-%),$(RUNS))
 	@$(check_named) $(SUMMARY) $(KNOWN) $(BUILD)/logs/run_*.log
 
 # Every test once per seed of SEEDS, in the same builds
