@@ -13,12 +13,13 @@ SHELL   := /bin/bash
 VERILATOR ?= verilator
 JOBS      ?= 4
 
-# The generated model is large and the tests are short, so an unoptimized
-# compile costs less in all than an optimized one. At -O1 a coverage build
-# takes over six CPU-minutes, most of it in the one file that registers the
-# coverage points, against under two at -O0. -march=native is never given.
-CXX_OPT    ?= -O0
-OPT_SLOW   ?= $(CXX_OPT)
+# The fast code, the harness and the model compile at -O1, and the slow code
+# at -O0. The slow code holds the file that registers the coverage points,
+# which takes minutes at -O1. A c0z coverage build then takes about 100
+# CPU-seconds more than at -O0 throughout, and its 26 tests about 200 fewer.
+# -march=native is never given.
+CXX_OPT    ?= -O1
+OPT_SLOW   ?= -O0
 OPT_GLOBAL ?= $(CXX_OPT)
 
 # Precompiled headers are not built. With few jobs the model compiles as one
