@@ -5,7 +5,10 @@ SEQ_MODEL_DIR   := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 DECODER_MODEL   := $(abspath $(SEQ_MODEL_DIR)/../../model)
 SEQ_MODEL_BUILD ?= $(abspath $(SEQ_MODEL_DIR)/../../../build/seqmodel)
 SEQ_MODEL_CXX   ?= g++
-SEQ_MODEL_FLAGS ?= -std=c++17 -O2 -Wall -Wextra
+# The directed test runs in well under a second, so the compile time
+# decides. -O1 is the least that keeps the warnings that need data-flow
+# analysis, such as a maybe-uninitialized variable.
+SEQ_MODEL_FLAGS ?= -std=c++17 -O1 -Wall -Wextra
 
 SEQ_MODEL_OBJS  := $(SEQ_MODEL_BUILD)/cq_seq_model.o $(SEQ_MODEL_BUILD)/cq_geometry.o
 SEQ_MODEL_LIB   := $(SEQ_MODEL_BUILD)/libcqseqmodel.a
