@@ -197,10 +197,12 @@ ci:
 	  --total test-total $(CI_STEPS)
 
 # Lint and the synthesis lint share the macro stubs, so they are one step.
-# The D = 17 decoder builds take most of its time, so they are named first:
-# with two jobs, the last target to start is then a short one.
-LINT_FIRST := $(foreach build,d17 asap7,lint-verilator-$(build) elab-$(build) lint-slang-$(build)) \
-              $(foreach build,seq_d17 seq_asap7,lint-verilator-$(build) elab-$(build) lint-slang-$(build))
+# Its longest targets are named first, longest first, so that with two jobs
+# the last target to start is a short one. Verilator and slang spend most of
+# the step elaborating the D = 17 decoder's constant tables.
+LINT_FIRST := lint-verilator-d17 lint-verilator-asap7 lint-slang-d17 lint-slang-asap7 \
+              lint-verilator-seq_d17 lint-verilator-seq_asap7 lint-v2005-seq_d17 \
+              lint-verilator-bp_c0_z lint-verilator-bp_asap7 lint-verilator-bp_c0_x
 
 ci-step-lint:
 	$(MAKE) --no-print-directory -k -j$(CI_STEP_JOBS) --output-sync=target $(LINT_FIRST) lint elab
