@@ -198,8 +198,15 @@ ci:
 	  --total test-total $(CI_STEPS)
 
 # Lint and the synthesis lint share the macro stubs, so they are one step.
+# Its longest targets are named first, longest first, so that with two jobs
+# the last target to start is a short one. Verilator and slang spend most of
+# the step elaborating the D = 17 decoder's constant tables.
+LINT_FIRST := lint-verilator-d17 lint-verilator-asap7 lint-slang-d17 lint-slang-asap7 \
+              lint-verilator-seq_d17 lint-verilator-seq_asap7 lint-v2005-seq_d17 \
+              lint-verilator-bp_c0_z lint-verilator-bp_asap7 lint-verilator-bp_c0_x
+
 ci-step-lint:
-	$(MAKE) --no-print-directory -k -j$(CI_STEP_JOBS) --output-sync=target lint elab
+	$(MAKE) --no-print-directory -k -j$(CI_STEP_JOBS) --output-sync=target $(LINT_FIRST) lint elab
 
 ci-step-formal:
 	$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_STEP_JOBS)
