@@ -20,18 +20,15 @@ PROOF_TIME ?= 900
 # behaviour it constrains.
 # Each task runs once with the Verilog front end of Yosys and once, as
 # slang_TASK, with its slang front end.
-TASKS  := dispatcher:bmc dispatcher:cover \
-          engine:bmc engine:cover \
-          union:prove union:cover \
-          slots:prove slots:cover \
-          slots_reset:prove slots_reset:cover \
-          reorder:prove reorder:cover \
-          queue:prove queue:time queue:cover \
-          credit:prove credit:cover \
-          collect:bmc collect:cover \
-          frame:prove frame:cover \
-          bp_ctrl:prove bp_ctrl:cover \
-          osd_elim:prove osd_elim:cover
+# Tasks are listed longest first, so that the last jobs to start are short
+# ones and parallel jobs end close together.
+TASKS  := engine:cover engine:bmc dispatcher:bmc dispatcher:cover \
+          queue:prove reorder:prove union:prove credit:prove \
+          osd_elim:prove bp_ctrl:prove frame:prove collect:bmc \
+          union:cover queue:cover collect:cover queue:time \
+          credit:cover osd_elim:cover bp_ctrl:cover slots:prove \
+          slots_reset:prove slots_reset:cover slots:cover reorder:cover \
+          frame:cover
 PROOFS := $(foreach t,$(TASKS),$(t) $(word 1,$(subst :, ,$(t))):slang_$(word 2,$(subst :, ,$(t))))
 
 # Known failures run and are reported, and neither pass nor fail the
