@@ -15,7 +15,8 @@ cover: mode cover
 cover: depth 8
 
 [engines]
-prove: smtbmc yices
+# Yices took over three times as long as bitwuzla on the induction step.
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
