@@ -15,7 +15,7 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
