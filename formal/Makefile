@@ -22,9 +22,9 @@ PROOF_TIME ?= 900
 # slang_TASK, with its slang front end.
 # Tasks are listed longest first, so that the last jobs to start are short
 # ones and parallel jobs end close together.
-TASKS  := engine:cover engine:bmc dispatcher:bmc dispatcher:cover \
-          queue:prove reorder:prove union:prove credit:prove \
-          osd_elim:prove bp_ctrl:prove frame:prove collect:bmc \
+TASKS  := engine:cover engine:bmc dispatcher:bmc frame:prove \
+          dispatcher:cover queue:prove reorder:prove union:prove \
+          collect:bmc osd_elim:prove bp_ctrl:prove credit:prove \
           union:cover queue:cover collect:cover queue:time \
           credit:cover osd_elim:cover bp_ctrl:cover slots:prove \
           slots_reset:prove slots_reset:cover slots:cover reorder:cover \
