@@ -20,7 +20,7 @@ cover: depth 16
 [engines]
 prove: abc pdr
 time: smtbmc yices
-cover: smtbmc yices
+cover: btor btormc
 
 [script]
 # The prove task shows order, flush and occupancy with pdr. The timestamp
