@@ -24,24 +24,19 @@ function integer cq_plaq_valid;
   end
 endfunction
 
+// Every plaquette row holds the same number of stabilizers, (D + 1) / 2 in
+// rows 1 to D - 1 for Z checks and (D - 1) / 2 in rows 0 to D for X checks,
+// so both functions below are closed-form. A search of the grid in every
+// call made the D = 17 tables take minutes to elaborate.
+
 // Row-major stabilizer index of plaquette (row, col), or -1
 function integer cq_stab_at;
   input integer row;
   input integer col;
-  integer r;
-  integer c;
-  integer count;
   begin
-    cq_stab_at = -1;
-    count      = 0;
-    for (r = 0; r <= D; r = r + 1) begin
-      for (c = 0; c <= D; c = c + 1) begin
-        if (cq_plaq_valid(r, c) != 0) begin
-          if (r == row && c == col) cq_stab_at = count;
-          count = count + 1;
-        end
-      end
-    end
+    if (cq_plaq_valid(row, col) == 0) cq_stab_at = -1;
+    else if (CHECK_TYPE == 0) cq_stab_at = (row - 1) * ((D + 1) / 2) + col / 2;
+    else cq_stab_at = row * ((D - 1) / 2) + (col - 1) / 2;
   end
 endfunction
 
@@ -49,20 +44,19 @@ endfunction
 function integer cq_stab_coord;
   input integer stab;
   input integer select;
-  integer r;
-  integer c;
-  integer count;
+  integer row;
+  integer col;
   begin
-    cq_stab_coord = 0;
-    count         = 0;
-    for (r = 0; r <= D; r = r + 1) begin
-      for (c = 0; c <= D; c = c + 1) begin
-        if (cq_plaq_valid(r, c) != 0) begin
-          if (count == stab) cq_stab_coord = (select == 0) ? r : c;
-          count = count + 1;
-        end
-      end
+    row = 0;
+    col = 0;
+    if (stab >= 0 && stab < NUM_STABS && CHECK_TYPE == 0) begin
+      row = stab / ((D + 1) / 2) + 1;
+      col = 2 * (stab % ((D + 1) / 2)) + row % 2;
+    end else if (stab >= 0 && stab < NUM_STABS && CHECK_TYPE == 1) begin
+      row = stab / ((D - 1) / 2);
+      col = 2 * (stab % ((D - 1) / 2)) + 1 + row % 2;
     end
+    cq_stab_coord = (select == 0) ? row : col;
   end
 endfunction
 
