@@ -171,9 +171,11 @@ CI_STEP_JOBS ?= 1
 # and the sequencer's testbenches, and coverage merges the data of the
 # coverage builds' runs, so both wait for those suites. The decoder's suite
 # and the mutants then hold the longest chain, so each takes every core of a
-# small machine. A test suite missing here gets a share of 2.
-CI_SHARES := test-dv:8 test-dv_seq:2 test-dv_system:2 test-dv_bposd:2 mutants:8 formal:2 lint:2 test-dv_perf:2 \
-             coverage:1 test-dv_model:1 test-dv_seq_model:1 test-dv_bposd_model:1
+# small machine. The proofs run as one job there for about half an hour, so
+# they start beside the decoder's suite. A test suite missing here gets a
+# share of 2.
+CI_SHARES := test-dv:8 formal:2 test-dv_seq:2 test-dv_bposd:2 mutants:8 test-dv_system:2 lint:2 test-dv_perf:2 \
+             test-dv_model:1 test-dv_seq_model:1 test-dv_bposd_model:1 coverage:1
 CI_AFTER_mutants  := test-dv test-dv_seq test-dv_bposd
 CI_AFTER_coverage := test-dv test-dv_seq test-dv_system test-dv_bposd
 CI_LISTED  = $(foreach step,$(CI_SHARES),$(word 1,$(subst :, ,$(step))))

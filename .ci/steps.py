@@ -5,7 +5,8 @@
 """Each step is a make target of the top Makefile, ci-step-NAME, called with
 CI_STEP_JOBS set to the step's own job count. A step is written
 NAME:SHARE[:AFTER+AFTER], and starts once the steps it comes after have
-ended and its jobs fit in the budget, in the order given. Every step runs
+ended and its jobs fit in the budget, in the order given: a ready step that
+does not fit holds back the steps after it. Every step runs
 whatever the others give. A step's output is kept in LOG_DIR/NAME.log and
 shown whole when it ends."""
 
@@ -78,8 +79,10 @@ def main():
         for step in list(pending):
             if any(name not in ended for name in step["after"]):
                 continue
+            # A ready step that does not fit holds back the steps listed
+            # after it, so that a long step is not starved by short ones.
             if used + step["jobs"] > budget and running:
-                continue
+                break
             log_path = os.path.join(args.log_dir, step["name"] + ".log")
             step["log"] = open(log_path, "w")
             step["start"] = time.time()
