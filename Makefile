@@ -547,6 +547,15 @@ pnr_dir         = $(abspath $(PNR_DIR)/$(1))
 pnr_flow_dir    = $(call pnr_dir,$(1))/flow
 pnr_results_dir = $(call pnr_flow_dir,$(1))/results/asap7/$(1)/base
 
+# Copy of the file list's sources and include files into folder $(1), with
+# a list of their absolute paths as $(1)/files.f
+pnr_copy_sources = \
+	( for file in $$(grep -v '^+' $(PNR_LIST)) \
+	              $$(sed -n 's/^+incdir+//p' $(PNR_LIST) | xargs -r -I{} find {} -maxdepth 1 -name '*.vh'); do \
+	    cp --parents $$file $(1)/ || exit 1; \
+	  done \
+	  && sed -e "s|^+incdir+|+incdir+$(1)/|" -e "/^+/!s|^\([^[:space:]]\)|$(1)/\1|" $(PNR_LIST) > $(1)/files.f )
+
 pnr:
 	@test -n "$(PNR_UNITS)" || { echo "error: BLOCK=$(BLOCK) is not decoder, sequencer or bposd"; exit 1; }
 	$(call require_tools,$(SYNTH) $(PNR) $(EQUIV) $(PYTHON))
@@ -563,14 +572,23 @@ pnr:
 
 # Steps of one unit: synthesis, layout, report check, equivalence. A failed
 # check does not stop the equivalence run, and status.txt records each.
+# Synthesis and the reference read one copy of the sources, taken when the
+# unit starts, because an edit or a merge in the work tree between the two
+# reads would have the check compare two versions of the RTL.
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "error: pnr-unit needs UNIT=NAME"; exit 1; }
 	@test -n "$(PNR_LIST)" || { echo "error: BLOCK=$(BLOCK) is not decoder, sequencer or bposd"; exit 1; }
 	@dir=$(call pnr_dir,$(UNIT)); results=$(call pnr_results_dir,$(UNIT)); \
-	rm -rf $$dir; mkdir -p $$dir/synth $$results $$dir/equiv/in; \
+	rm -rf $$dir; mkdir -p $$dir/synth $$results $$dir/equiv/in $$dir/src; \
 	start=$$(date +%s); status=0; \
-	echo "$(UNIT): synthesis ($(PNR_PARAMS)), log in $$dir/synth/synth.log"; \
-	$(call PNR_SYNTH,$$dir/synth,$(UNIT),$(PNR_LIST),$(PNR_PARAMS),$(PNR_SDC)) \
+	$(call pnr_copy_sources,$$dir/src) \
+	  || { echo "error: $(UNIT): sources of $(PNR_LIST) not copied"; \
+	       echo "layout not-run" > $$dir/status.txt; exit 1; }; \
+	source="$$(git rev-parse --short HEAD 2>/dev/null || echo unknown)"; \
+	if [ -n "$$(git status --porcelain -- $$(sed 's/^+incdir+//' $(PNR_LIST)) 2>/dev/null)" ]; then \
+	  source="$$source-modified"; fi; \
+	echo "$(UNIT): synthesis ($(PNR_PARAMS)) of the sources at $$source, log in $$dir/synth/synth.log"; \
+	$(call PNR_SYNTH,$$dir/synth,$(UNIT),$$dir/src/files.f,$(PNR_PARAMS),$(PNR_SDC)) \
 	  > $$dir/synth/synth.log 2>&1 \
 	  || { tail -n 20 $$dir/synth/synth.log; echo "error: $(UNIT): synthesis failed"; \
 	       echo "layout not-run" > $$dir/status.txt; exit 1; }; \
@@ -601,7 +619,7 @@ pnr-unit:
 	  echo "$(UNIT): equivalence of the routed netlist, log in $$dir/equiv/equiv.log"; \
 	  cp $$results/6_final.v $$dir/equiv/in/net.v; \
 	  cp -r $$dir/synth/stages $$dir/equiv/in/stages; \
-	  if $(call PNR_REF,$$dir/equiv/in,$(UNIT),$(PNR_LIST),$(PNR_PARAMS)) > $$dir/equiv/ref.log 2>&1 \
+	  if $(call PNR_REF,$$dir/equiv/in,$(UNIT),$$dir/src/files.f,$(PNR_PARAMS)) > $$dir/equiv/ref.log 2>&1 \
 	     && $(call PNR_EQUIV_JOB,$$dir/equiv/job.yaml,$(UNIT),$$dir/equiv/in/findings.txt) \
 	     && ( cd $$dir/equiv && $(call PNR_EQUIV,job.yaml) > run.log 2>&1 ); then \
 	    equivalence=proved; \
@@ -610,8 +628,8 @@ pnr-unit:
 	  fi; \
 	fi; \
 	seconds=$$(( $$(date +%s) - start )); \
-	printf "layout %s\nequivalence %s\nflow_seconds %s\nseconds %s\n" \
-	  $$layout $$equivalence $$flow_seconds $$seconds > $$dir/status.txt; \
+	printf "layout %s\nequivalence %s\nsource %s\nflow_seconds %s\nseconds %s\n" \
+	  $$layout $$equivalence $$source $$flow_seconds $$seconds > $$dir/status.txt; \
 	echo "$(UNIT): layout $$layout, equivalence $$equivalence, $$seconds s"; \
 	exit $$status
 
