@@ -535,10 +535,14 @@ PNR_PARAMS_decoder   := D=17
 PNR_PARAMS_sequencer := D=17
 PNR_PARAMS_bposd     := CODE=0 CHECK_TYPE=0
 
+# Units that take no check type
+PNR_PARAMS_bposd_cq_bp_ingest := CODE=0
+PNR_PARAMS_bposd_cq_osd_elim  := CODE=0
+
 PNR_UNITS      = $(PNR_UNITS_$(BLOCK))
 PNR_LIST       = $(PNR_LIST_$(BLOCK))
 PNR_DIR        = $(PNR_DIR_$(BLOCK))
-PNR_PARAMS     = $(PNR_PARAMS_$(BLOCK))
+PNR_PARAMS     = $(or $(PNR_PARAMS_$(BLOCK)_$(UNIT)),$(PNR_PARAMS_$(BLOCK)))
 PNR_RUN_UNITS  = $(or $(UNIT),$(PNR_UNITS))
 FLOW_MAKEFILE := $(FLOW_HOME)/Makefile
 
