@@ -43,6 +43,13 @@ export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.60
 
+# Units with more port bits than every second track of their die edge can
+# hold put their pins on every track.
+PIN_BOUND_UNITS         := cq_bp_commit
+ifneq ($(filter $(DESIGN_NAME),$(PIN_BOUND_UNITS)),)
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+endif
+
 # ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------
