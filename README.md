@@ -196,7 +196,7 @@ tests' total line. The make targets are given in the following table.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build of the three blocks, Verible format and lint of every RTL file, a Verilog-2005 parse (waivers in `lint/`), and the generated logical table of the BP+OSD decoder against its generator |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the decoder and of four sequencer units at `D = 3` through both Yosys front ends (`formal/`) |
+| `make formal` | SymbiYosys proofs of the decoder at `D = 3`, of four sequencer units and of the BP+OSD elimination and window control at small sizes, through both Yosys front ends (`formal/`) |
 | `make coverage` | the coverage runs of the testbenches, then line and branch coverage of the decoder's, the sequencer's and the BP+OSD decoder's RTL and the cover points of the test plan, one report section per block (`dv/coverage`) |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` of the three blocks (deliberate test bugs on copies), the rows of one block with `MUTANT_BLOCK=decoder`, `sequencer` or `bposd` |
 | `make test` | the decoder's top-level and engine-slice testbenches, the RAM-view test (`dv/Makefile`), its model tests (`dv/model`) and measured targets (`dv/perf`), the sequencer's model test and testbench (`dv/seq`), the short cases of the system testbench (`dv/system`), and the BP+OSD model tests and top-level testbench (`dv/bposd`), ending with one total line |
@@ -214,23 +214,27 @@ tests' total line. The make targets are given in the following table.
 Each step of `make ci` is a target `ci-step-NAME` of the top Makefile,
 listed in `CI_SHARES` with its share of the cores in eighths (at least one
 job), and `CI_AFTER_NAME` names the steps that it waits for. A step starts
-when those have ended and its jobs fit in a budget of 1.5 jobs per core
-(`.ci/steps.py`). Every step runs whatever the others give, and a step
-that fails or cannot run fails `make ci`. The steps are given in the
-following table.
+when those have ended and its jobs fit in a budget of 1.5 jobs per core,
+in the order of `CI_SHARES`, and a ready step that does not fit holds back
+the steps listed after it (`.ci/steps.py`). Every step runs whatever the
+others give, and a step that fails or cannot run fails `make ci`. The
+steps are given in the following table, in their order.
 
 | Step | Share | Waits for | What it runs |
 |---|---|---|---|
 | `test-dv` | 8 | | `make -C dv test`: seven top-level builds, four of them with line coverage and the cover points (`COVERAGE_CONFIGS`), three engine-slice builds, two builds by the simulator, the RAM-view test, and every run of the table `RUNS` |
+| `formal` | 2 | | `make formal`: every proof and cover of `formal/Makefile`, the longest first |
 | `test-dv_seq` | 2 | | `make -C dv/seq test`: the sequencer's testbench at `D = 17` with coverage, at `D = 3`, and across the time wrap |
-| `test-dv_system` | 2 | | `make -C dv/system test`: one build of the system with coverage, which runs the 17 cases |
 | `test-dv_bposd` | 2 | | `make -C dv/bposd test`: the BP+OSD testbench in its builds `c0z` and `c1x`, both with coverage, which hold both codes and both check types |
 | `mutants` | 8 | `test-dv`, `test-dv_seq`, `test-dv_bposd` | `make mutants`: every row of the mutant table |
-| `formal` | 2 | | `make formal`: every proof and cover of `formal/Makefile` |
-| `lint` | 2 | | `make lint elab` |
+| `test-dv_system` | 2 | | `make -C dv/system test`: one build of the system with coverage of the sequencer's files, which runs the 17 cases |
+| `lint` | 2 | | `make lint elab`, the longest targets first |
 | `test-dv_perf` | 2 | | `make -C dv/perf perf`: the decoder's measured targets on their own build |
-| `coverage` | 1 | `test-dv`, `test-dv_seq`, `test-dv_system`, `test-dv_bposd` | `make -C dv/coverage coverage-reuse`: the report and its thresholds from the data of the coverage runs of `make test` |
 | `test-dv_model`, `test-dv_seq_model`, `test-dv_bposd_model` | 1 | | the model tests of `dv/model`, `dv/seq/model` and `dv/bposd/model` |
+| `coverage` | 1 | `test-dv`, `test-dv_seq`, `test-dv_system`, `test-dv_bposd` | `make -C dv/coverage coverage-reuse`: the report and its thresholds from the data of the coverage runs of `make test` |
+
+On two cores the decoder's suite takes both cores' jobs, and the proofs,
+which then run one at a time for about half an hour, start beside it.
 
 The testbenches are built once and shared. The coverage builds are the
 test builds, so coverage adds no build and no run of its own. Each
@@ -242,76 +246,109 @@ decoder's merged runs are every test of the default and smoke groups in
 the builds `d5z`, `d5x` and `d17z`, and the seam overflow case in
 `d5z-m32`. The runs of the limits group at `D = 17` and the further seeds
 write data that is not merged. The BP+OSD decoder's merged runs are every
-test of the default list in its builds `c0z` and `c1x`.
+test of the default list in its builds `c0z` and `c1x`. The system build
+counts coverage in the sequencer's files only, because the report takes
+only those from its runs.
 
-A mutant row builds its copy of the RTL once, at `-O1`, with modules not
-inlined, files not grouped and no precompiled header, so the compiler
-cache (`build/ccache`) serves every file but those of the changed module. The
-table's kill column names the test that killed the row on its last
+The `all` runs of the decoder's builds `d5z` and `d5x` begin with the
+smoke test, on the same build and seed, so `make test` leaves out the
+separate smoke runs of those builds (`make -C dv test-smoke` runs them).
+The decoder's top-level and engine-slice builds link one archive of
+Verilator's runtime and the reference model (`build/dv/common`), compiled
+once.
+
+The mutants are applied to copies of the RTL under `build/mutants/`, never
+to `rtl/`. Each configuration of the table's test column (`top_d5z`,
+`engine_d5z`, `seq_d17`, `bp_c1z` and so on) gets one copy, built once,
+that holds every row of that configuration. In that copy each row's line
+carries its old and its new text behind a selector,
+`((cq_mutant == N) ? (new) : (old))`, on the right-hand side or in the
+`if` condition, and each mutated module reads `cq_mutant` at start-up from
+the file `cq_mutant.sel` in the folder where the simulation runs. Only row
+N's own run folder holds that file, so every other run of the copy behaves
+as the RTL. A row whose line the selector cannot take (today m29, on a line
+of a function that sets a parameter) is applied alone to a copy of its
+own, and a configuration whose copy does not build falls back to one copy
+per row (`dv/mutants/run.py`, `--own-copies` for the old way throughout).
+The table's kill column names the test that killed the row on its last
 recorded run (`RUN:TEST`). That test runs first and alone, and only when
 it does not kill does the row's whole run follow, which stops at its
 first failing test. `make -C dv/mutants mutants-record` copies the kills
 of the last run (`build/mutants/kills.tsv`) into the column. The baseline,
 the tests that pass on the unchanged RTL, is read from the logs of
 `make test` when they are newer than their binaries, and made by the
-testbench makefiles otherwise.
+testbench makefiles otherwise (the BP+OSD rows run the build `c1z`, which
+`make test` does not build, so the mutant step builds it and runs its
+baseline).
 
-The testbench builds compile the harness, the models and Verilator's fast
-code at `-O2` (`OPT_FAST`), and Verilator's slow code (construction,
-initial and settle), which runs once, at `-O0` (`OPT_SLOW`). The `-O2` was
-given in `-CFLAGS` before, which comes later on the compile line and so
-built the slow code at `-O2` as well. The slow half of the system build,
-which holds the coverage points' set-up, took 25 s of CPU time at `-O0`,
-520 s at `-O1` and 619 s at `-O2`, compiled side by side on a machine
-shared with other work. The compiler cache is kept in `build/ccache`.
+Verilator's slow code (construction, initial and settle), which runs once,
+is compiled at `-O0` in every testbench. The fast code and the harness are
+compiled at `-O2` where the runs are long (the decoder's `d5z`, `d17z` and
+engine `d17z` builds, the perf build) and at `-O1` elsewhere: the other
+decoder builds, the sequencer's, the BP+OSD decoder's (at `-O0` before,
+where its runs took ten times as long) and the system build, whose two
+decoders' evaluation lands in files of several megabytes that took about
+five times as long to compile at `-O2` and ran no faster. The sequencer's
+and the BP+OSD testbenches build no precompiled header.
 
-Each proof keeps the engine that it had. The longest were timed with other
-engines side by side on a machine shared with other work: the dispatcher's
-bounded proof at depth 30 and the engine's at depth 48 with smtbmc and
-yices, boolector or bitwuzla and with btormc, and the engine's cover at
-depth 52 with smtbmc and boolector or bitwuzla and with btormc. None of
-those ended within 900 s, where `abc bmc3` ended the bounded proofs in 111
-to 178 s and smtbmc with yices the cover in 495 s. The dispatcher's cover
-at depth 28 took 239 s with yices and 231 s with btormc, a difference
-within the spread of that machine, so it stays on yices. The other proofs
-were not timed with other engines.
+The stabilizer index and coordinates of the decoder's geometry
+(`rtl/cq_geometry.vh`) are closed-form. The search of the grid in every
+call that they replaced made Verilator spend about 140 CPU seconds on the
+constant tables of each `D = 17` build (lint, three test builds, the perf
+build, both decoders of the system build, a mutant copy); Verilator's lint
+of `cq_decoder` at `D = 17` now takes about 9 s. Every value of the
+changed functions was compared with the old ones at `D = 3`, 5, 7, 9 and
+17 and both check types (identical), and the equivalence checker proved
+the old and new netlists of `cq_stab_rom`, `cq_peel_bfs` and `cq_peel_walk`
+equal at `D = 17` and `D = 5`. The check of `cq_peel_walk`'s new netlist
+against the RTL reference ended undecided in its 600 s budget, and Yosys
+proved that unit equal to its old RTL at `D = 5` only.
 
-`.ci/run` was timed twice on a clean clone with an empty HOME. The
-two-core run was held to two cores (`taskset -c 0,1`, so `nproc` gives 2)
-at commit 3ba2c23, before the BP+OSD decoder joined CI; the clone was moved
-on to commit c6808fd (the mutant copies' options and the coverage report's
-tables) before the mutant and coverage steps started, and no step that had
-started read a file that this changed. The later cuts (the testbench
-builds' slow code at `-O0`, the kill column, the sequencer's `D = 5` build
-left out of `make test`) were not timed on two cores. The eight-core run
-was made at commit 9c7a33b with every block. Its only failure was the
-BP+OSD model test's own expectation of the fixed cycle sum, which still
-held the value from before the BP hand-off cycle; the expectation was
-corrected after the run and the suite passes alone (188 passed, 0
-failed). Each step's wall clock and CPU time is given in the following
-table, from the step table that `make ci` prints.
+Every engine of sby was timed on each proof, and each proof runs on the
+fastest one that decides it at its stated depth: the union-find induction
+proof moved from smtbmc with yices to bitwuzla (97 s to 23 s), the
+collector's bounded proof from smtbmc to `abc bmc3` (51 s to 23 s), and
+the queue's cover to btormc. pdr kept every unbounded proof that it held,
+because smtbmc's induction did not close any of them. The dispatcher's
+bounded proof at depth 30 and the engine's at depth 48 stay on
+`abc bmc3`, the engine's cover at depth 52 and the dispatcher's cover on
+smtbmc with yices; none of the other engines ended those within 900 s in
+the last timing of them.
 
-| Step | Wall clock, 2 cores | CPU time, 2 cores | Wall clock, 8 cores | CPU time, 8 cores | Result, 8 cores |
-|---|---|---|---|---|---|
-| `test-dv` | 35:17 | 41:13 | 5:54 | 33:11 | passed, 195 runs |
-| `test-dv_seq` | 23:51 | 14:45 | 6:14 | 6:57 | passed, 200 runs |
-| `test-dv_system` | 58:29 | 29:13 | 14:20 | 16:26 | passed, 17 cases |
-| `test-dv_bposd` | not in the run | | 8:32 | 10:06 | passed, 51 runs, 1 listed known failure |
-| `mutants` | 74:41 | 102:51 | 25:42 | 179:56 | passed, 86 killed, 1 proved equivalent, 3 waived |
-| `formal` | 37:22 | 26:31 | 23:44 | 30:21 | passed, 50 proofs and covers |
-| `lint` | 9:40 | 6:00 | 5:58 | 8:38 | passed |
-| `test-dv_perf` | 12:42 | 9:38 | 9:48 | 12:38 | passed, 7 runs |
-| `coverage` | 0:08 | 0:04 | 0:32 | 0:06 | passed, the three blocks' figures of section Measured results |
-| `test-dv_model` | 2:00 | 1:48 | 3:04 | 2:35 | passed, 6 runs |
-| `test-dv_seq_model` | 0:18 | 0:10 | 0:18 | 0:13 | passed, 25 runs |
-| `test-dv_bposd_model` | not in the run | | 0:18 | 0:14 | failed on the stale expectation (186 passed, 2 failed); 188 passed after the fix |
-| `make ci` | 122:40 | 232:17 | 40:08 | 301:27 | 687 passed, 2 failed (the two above) |
+`.ci/run` was timed on a clean clone of commit 82c1cb1 with an empty HOME
+and `CI=true`, held to two cores (`taskset -c 0,1`, so `nproc` gives 2),
+while the machine's other six cores were mostly idle. It ended with exit 0
+after 3,272 s (54.5 minutes) with every step passed, against the aim of 80
+minutes and the limit of 120. The first two-core run, before the BP+OSD
+decoder joined and before these cuts, took 122.7 minutes. The six-core run was made earlier at commit 3675b45, before the geometry
+change and the present step order, on cores 2 to 7 (`CI_CORES=6`) of a
+machine whose other work loaded those cores through most of it; it ended
+with every step passed, the same test total and the same mutant and
+coverage figures.
+Each step's wall clock and CPU time is given in the following table, from
+the step table that `make ci` prints.
 
-`.ci/run` ended with exit 0 after 7,361 s (122.7 minutes), with the tools
-check and the closing line. The mutant step's CPU time went mostly to the
-first build of each kind of copy, which without the precompiled header
-compiles every module file of the copy once for the cache, and to
-Verilator itself, which runs once for every row.
+| Step | Wall clock, 2 cores | CPU time, 2 cores | Start, 2 cores | Wall clock, 6 cores | CPU time, 6 cores | Result, 2 cores |
+|---|---|---|---|---|---|---|
+| `test-dv` | 15:34 | 19:48 | 0:00 | 17:05 | 29:44 | passed, 193 runs |
+| `formal` | 36:36 | 26:04 | 0:00 | 25:18 | 25:02 | passed, 50 proofs and covers |
+| `test-dv_seq` | 8:44 | 5:03 | 15:34 | 16:43 | 6:42 | passed, 200 runs |
+| `test-dv_bposd` | 9:52 | 6:41 | 15:34 | 10:37 | 6:21 | passed, 56 runs |
+| `mutants` | 22:20 | 30:31 | 30:40 | 9:17 | 31:08 | passed, 86 killed, 1 proved equivalent, 3 waived |
+| `test-dv_system` | 6:22 | 6:02 | 24:18 | 18:31 | 10:09 | passed, 17 cases |
+| `lint` | 3:10 | 1:47 | 36:36 | 12:45 | 7:45 | passed |
+| `test-dv_perf` | 12:10 | 8:58 | 39:46 | 10:56 | 10:47 | passed, 7 runs |
+| `test-dv_model` | 2:34 | 2:16 | 51:56 | 8:54 | 2:29 | passed, 6 runs |
+| `test-dv_seq_model` | 0:12 | 0:08 | 53:00 | 0:40 | 0:10 | passed, 25 runs |
+| `test-dv_bposd_model` | 0:18 | 0:11 | 53:00 | 0:52 | 0:16 | passed, 188 runs |
+| `coverage` | 0:10 | 0:06 | 53:12 | 0:12 | 0:05 | passed, the three blocks' figures of section Measured results |
+| `make ci` | 54:30 | 107:41 | | 47:56 | 130:44 | 692 passed, 0 failed |
+
+The step times of the run before the cuts, on eight cores at commit
+9c7a33b, were mutants 179:56 of CPU time, the decoder's suite 33:11, the
+proofs 30:21, the system build and cases 16:26, the perf targets 12:38,
+the BP+OSD suite 10:06, lint 8:38 and the sequencer's suite 6:57, 301:27
+in all.
 
 A third block joins through lists, with no new rules:
 
@@ -350,6 +387,24 @@ support, peeler and macros). The top level only connects these units.
 The sequencer fits the flow whole (about 87,000 cells and 12 macros), so
 `make pnr BLOCK=sequencer` lays out `cq_sequencer` at `D = 17` in one run
 from the same config and SDC, with the same checks.
+`make pnr BLOCK=bposd` lays out the BP+OSD decoder's seven units at
+`CODE = 0` the same way (registers, commit, ingest, window control, OSD
+order, OSD eliminate and the engine with its 51 macros). The commit unit
+has more port bits than pin slots on its edges, so its pins go on every
+track (`PIN_BOUND_UNITS` in `pnr/config.mk`). Each unit's synthesis and
+equivalence reference read one copy of the sources, taken when the unit
+starts. The units' figures are given in the following table, from
+`build/pnr_bposd/summary.rpt` (slacks in ps, 4 flow cores).
+
+| Unit | Cells | Area (um2) | Setup WC | Hold BC | DRC | Equivalence | Minutes |
+|---|---|---|---|---|---|---|---|
+| `cq_bp_regs` | 1,850 | 232.1 | +435.8 | +16.4 | 0 | proved | 1.3 |
+| `cq_bp_commit` | 8,883 | 1,047.7 | +806.6 | +13.2 | 0 | proved, unknown values as don't-care | 2.1 |
+| `cq_bp_ingest` | 7,701 | 1,094.1 | +174.5 | +19.4 | 0 | proved | 1.7 |
+| `cq_bp_window` | 806 | 81.5 | +442.6 | +13.2 | 0 | proved, unknown values as don't-care | 1.1 |
+| `cq_osd_order` | 85,585 | 10,790.1 | +392.0 | +11.6 | 0 | proved, unknown values as don't-care | 8.5 |
+| `cq_osd_elim` | 194,271 | 27,259.7 | +670.0 | +19.5 | 0 | proved, unknown values as don't-care | 13.1 |
+| `cq_bp_engine` | 156,874 | 30,374.6 | +319.4 | +8.0 | 0 | proved | 11.3 |
 
 ## Measured results
 
@@ -438,15 +493,15 @@ says otherwise. Each names the make target that measured it.
 | Target (BP+OSD plan) | Measured | Make target |
 |---|---|---|
 | Stream at p = q = 1%: 40 windows at one round per 400 cycles, iteration limit at its maximum (34), OSD on, `s_syn_tready` never low, every window bit-exact; back-to-back experiments of four rounds or more likewise | Z checks: 40 paced windows (4 ran OSD) and then 87 windows of back-to-back experiments of 4 rounds or more (25 final, 8 ran OSD), every window bit-exact with the model, 0 stall cycles, worst window 1,117 cycles from its start to its status beat; X checks likewise (40 and 86 windows, worst 1,114 cycles) | `make perf-bposd-stream` |
-| Latency: every window's status beat within 2,400 cycles of its last round and each window within 1,400 cycles of its start, final and forced-OSD windows included | Z checks: worst 1,114 cycles from the last round and 1,113 from the start over 45 windows (18 final, 8 ran OSD, 4 forced to stop at `E_MAX`); X checks 1,119 and 1,118 | `make perf-bposd-latency` |
+| Latency: every window's status beat within 2,400 cycles of its last round and each window within 1,400 cycles of its start, final and forced-OSD windows included | Z checks: worst 1,114 cycles from the last round and 1,113 from the start over 45 windows (18 final, 8 ran OSD, 4 forced to stop at `E_MAX`); X checks 1,119 and 1,118; at `CODE = 1` four windows found by a search in the model stop at `E_MAX` with every row in use, and the worst window takes 1,060 (Z) and 1,059 (X) cycles from its start | `make perf-bposd-latency` |
 | Accuracy in the model at p = q = 1%, 36 rounds: windowed failure rate per experiment within 1.25 times that of whole-experiment BP and OSD-0, at least 100 reference failures | missed: Z checks 1.294 (132 windowed and 102 reference failures in 29,760 experiments), X checks 1.420 (142 and 100 in 34,080 experiments); at `CODE = 1` the ratio is 1.036 and 0.960 | `make -C dv/bposd/model accuracy`, `accuracy-code1` |
 | OSD limits: at most one window in 1,000 invalid because of `K_MAX`, `E_MAX` or `R_MAX`, over at least 3,000 windows in the model | Z checks 2.67e-4 (8 K-limit, 0 row-limit, 5 inconsistent of 30,000 windows, 2,818 ran OSD), X checks 3.33e-4 (10, 0 and 6 of 30,000, 2,768 ran OSD) | `make -C dv/bposd/model osd-limits` |
-| Every window bit-exact with the model (iterations, convergence, OSD use and reason, every committed bit, the carry, segment order) and zero residual syndrome of every valid experiment | checked on every window of every test; 51 runs pass in `make test` (builds `c0z` and `c1x`, both codes and both check types), 1 listed known failure (`osd_row_limit` at `CODE = 1`, no stimulus) | `make test` (`make -C dv/bposd test`) |
+| Every window bit-exact with the model (iterations, convergence, OSD use and reason, every committed bit, the carry, segment order) and zero residual syndrome of every valid experiment | checked on every window of every test; 56 runs pass in `make test` (28 tests in each of the builds `c0z` and `c1x`, both codes and both check types), no listed known failure | `make test` (`make -C dv/bposd test`) |
 | Cycle budget of the specification, section 6.2 | every step of every window within its bound, checked by the window checker in every test | `make test` |
-| 90% line and branch coverage | 98.6% of 833 lines and 98.0% of 299 branches of `rtl/cq_bp_*.v`, `rtl/cq_osd_*.v` and `rtl/cq_bposd.v`, no exclusion; 16 of the 18 cover points hit, 2 not hit with their reasons | `make coverage` (in `make ci`) |
+| 90% line and branch coverage | 98.6% of 833 lines and 98.0% of 299 branches of `rtl/cq_bp_*.v`, `rtl/cq_osd_*.v` and `rtl/cq_bposd.v`, no exclusion; 17 of the 18 cover points hit, 1 not hit with its reason (known issues) | `make coverage` (in `make ci`) |
 | Mutants | 30 rows drawn over the units, 15 in control logic: 29 killed (m97, drawn in place of m83 whose line went in a timing fix, among them), 1 waived (m68, whose new text equals the old state value) | `make mutants` (in `make ci`) |
 | Formal proofs at `CODE = 1` | elimination at `K_MAX = 2`, `R_MAX = 3`, unbounded: `consistent` exactly when the system has a solution, each solution column once, a pivot column below the candidate count, the solution satisfying the original system, and the step bounds; syndrome ring and window control at `W = 2`, `C = 1`, unbounded: ring count, no acceptance into a full ring, frees of held rounds only, C or R at a time, one final window per closing round, window start only after the previous commit and with its last round held, segment order; each through both Yosys front ends | `make formal` |
-| 400 MHz at the ASAP7 slow corner | synthesis at full size meets 2.5 ns by the layout estimate (+31.0 ps); with an ideal clock and wires by area the worst path fails by 142.1 ps, in the eliminate unit's pending-row mask (`pending_reg`), after three rounds of path fixes; no layout yet (known issues) | `make synth-bposd` |
+| 400 MHz at the ASAP7 slow corner | synthesis at full size meets 2.5 ns by the layout estimate (+31.0 ps); with an ideal clock and wires by area the worst path fails by 142.1 ps, in the eliminate unit's pending-row mask (`pending_reg`), after three rounds of path fixes; laid out unit by unit at `CODE = 0`, every unit met: every net routed, 0 router DRC, worst setup slack at the slow corner +174.5 ps (ingest), worst hold slack at the fast corner +8.0 ps (engine), every routed netlist proved equal to its RTL (known issues) | `make synth-bposd`, `make pnr BLOCK=bposd` |
 | Posterior and check-state RAMs on 1R1W macros, no behavioural memory above 4,096 bits | 51 `fakeregfile_64x64`, all in the engine (27 for the posterior RAM, 24 for the check-state RAM); flops by unit: engine 13,696, eliminate 35,904, order 10,326, ingest 1,863, commit 900, registers 333, window control 59; 413,154 cells, 63,081 registers, 66,594.6 um2; no divider or latch | `make synth-bposd` |
 
 ## Known issues
@@ -587,16 +642,11 @@ or a step not yet built.
   run on the current RTL. `make synth-seq` and `make pnr BLOCK=sequencer`
   were rerun on it (figures above), and its mutant and coverage figures
   come from the `make ci` run given in section CI steps.
-- CI does not fit a two-core machine. `.ci/run` held to two cores took
-  122.7 minutes before the BP+OSD decoder joined (table in section CI
-  steps), against the aim of 80 minutes and the limit of 120, with 232
-  minutes of CPU time, every check in and passing. With the BP+OSD decoder
-  the eight-core run takes 301 minutes of CPU time, so two cores would need
-  well over two hours. The largest parts are the mutants (180 minutes of
-  CPU time, of which each BP+OSD row costs several minutes for its CODE 1
-  copy), the decoder's testbench (33), the proofs (30) and the system build
-  with its 17 cases (16). `make ci` on eight cores took 40 minutes, against
-  the 30-minute aim. Only one two-core run was made.
+- The proofs' and the mutant runs' time limits (`PROOF_TIME`, and the
+  mutant build and test limits) count wall-clock seconds, so a heavily
+  loaded machine can fail a proof or a mutant row on time even though its
+  CPU time is well inside the limit. The two-core time of `.ci/run` was
+  measured once, on a machine whose other cores were mostly idle.
 - The BP+OSD decoder misses its accuracy target in the model at `CODE = 0`:
   the windowed failure rate is 1.294 (Z checks) and 1.420 (X checks) times
   that of whole-experiment decoding, against 1.25
@@ -606,18 +656,26 @@ or a step not yet built.
   earliest rounds. Uniform bins of 8 were the second attempt. Most of the
   remaining gap is windows invalid by the K limit or inconsistent, and the
   windowing itself. `CODE = 1` meets the target.
-- The BP+OSD decoder has no layout. `make pnr BLOCK=bposd` lays it out
-  unit by unit, but only the register block was run: it met timing, and the
-  equivalence check of its routed netlist reported a difference at the APB
-  read data with registers it could not pair, which was not looked into.
-  The 400 MHz target therefore rests on synthesis alone
-  (`make synth-bposd`), whose worst path with an ideal clock still fails by
+- The BP+OSD decoder is laid out unit by unit (`make pnr BLOCK=bposd`),
+  not assembled, with the same 750 ps port budgets as the decoder's units,
+  so paths between units are not checked beyond that budget; the ingest
+  and order units have paths from input to output that take both budgets.
+  The engine's hold slack at the fast corner (+8.0 ps) is below the 10 ps
+  repair margin, though not negative. Four units (commit, window control,
+  order, eliminate) are proved equal to their RTL with unknown values of
+  the reference taken as don't-care; the first three such findings of each
+  were read and are default values of multiplexers that their enables
+  cover, and the rest were not read. The full-size synthesis
+  (`make synth-bposd`) still reports the worst ideal-clock path failing by
   142.1 ps in the eliminate unit's pending-row mask after three rounds of
-  fixes (the layout estimate meets by 31.0 ps), and no gate-level run has
-  been made. The
-  ASAP7 RAM view's read-row register fans out to every read-data bit of a
-  one-row RAM, which starts the engine's tightest paths. The view belongs
-  to the released blocks and was left unchanged.
+  fixes (the layout estimate meets by 31.0 ps), where the laid-out
+  eliminate unit meets with +670.0 ps. No gate-level run of the BP+OSD
+  decoder has been made. The ASAP7 RAM view's read-row register fans out
+  to every read-data bit of a one-row RAM, which starts the engine's
+  tightest paths. The view belongs to the released blocks and was left
+  unchanged. The earlier equivalence failure of the register block came
+  from a merge between its synthesis and its reference, which now read one
+  copy of the sources.
 - The elimination proof runs at `K_MAX = 2` and `R_MAX = 3`. At 4 and 6,
   and at 3 and 4, pdr did not decide within 15 minutes, and 3 by 3 and 2 by
   4 took 8 to 10 minutes under load, beyond the time of one proof in CI.
@@ -625,23 +683,31 @@ or a step not yet built.
   through the solution properties. The ring proof holds safety only, with
   stand-ins for the engine, OSD and commit units, and the ring's detector
   data is checked in simulation only.
-- At `CODE = 1` no window was found that stops the OSD scan at `E_MAX` with
-  every row in use, so `osd_row_limit` at `c1z` and `c1x` and the forced
-  `E_MAX` windows of `make perf-bposd-latency` at `CODE = 1` are listed
-  known failures for lack of stimulus. At `CODE = 1` windows are 1,200
-  cycles apart but may take 1,400, so the 2,400-cycle latency holds there
-  only while windows average at most 1,200 cycles.
+- At `CODE = 1` the windows that stop the OSD scan at `E_MAX` with every
+  row in use come from a search in the model (`osd_row_limit`, and the
+  forced windows of `make perf-bposd-latency`), which starts from a
+  constructed pattern and keeps each toggled error that does not lower
+  the rows in use; they end with 62 or 63 candidates, one or two below
+  `K_MAX`. No limit-1 window was found. No window combines the largest
+  iteration limit with an OSD scan to `E_MAX`, which is the worst case of
+  the cycle budget. At `CODE = 1` windows are 1,200 cycles apart but may
+  take 1,400, so the 2,400-cycle latency holds there only while windows
+  average at most 1,200 cycles.
 - `make test` runs the BP+OSD testbench in the builds `c0z` and `c1x`,
   which cover both codes and both check types between them; `c0x` and
   `c1z` run with `make -C dv/bposd test-all`, whose last run on the
-  current RTL passed in all four builds before the test `status_ring` was
-  added; `status_ring` has run in `c0z`, `c1z` and `c1x`. The unit
+  current RTL passed in all four builds before the tests `status_ring`,
+  `accept_at_free` and `osd_commit_held` were added; `status_ring` has run
+  in `c0z`, `c1z` and `c1x`, the other two in `c0z` and `c1x`. The unit
   testbenches of the engine (`dv/bposd/engine`) and of the OSD units
   (`dv/bposd/osd`) and the register test are not in `make test`, for their
   build time. The testbench counts a logical flip of a valid experiment
   whose frames match the model as a decoder failure, not a test failure.
-- Two BP+OSD cover points are not hit: a round accepted in the cycle that
-  a commit frees ring slots, and a solution stream that ends just before
-  its commit starts, whose reachability has not been worked out.
+- One BP+OSD cover point is not hit: a solution stream that ends 1 to 8
+  cycles before its commit starts. The window control starts the stream
+  only with its commit, which the commit interface allows, so it cannot
+  be reached with this RTL; `osd_commit_held` holds the segment ahead past
+  the window's step bounds and checks that no stream ends while the commit
+  waits.
 
 Tool versions and the tool that runs each step are in `tools/README.rst`.
