@@ -16,7 +16,7 @@ JOBS      ?= 4
 # The fast code, the harness and the model compile at -O1, and the slow code
 # at -O0. The slow code holds the file that registers the coverage points,
 # which takes minutes at -O1. A c0z coverage build then takes about 100
-# CPU-seconds more than at -O0 throughout, and its 26 tests run in about 45
+# CPU-seconds more than at -O0 throughout, and its tests run in about 45
 # CPU-seconds against over 300.
 # -march=native is never given.
 CXX_OPT    ?= -O1
