@@ -320,29 +320,29 @@ and `CI=true`, held to two cores (`taskset -c 0,1`, so `nproc` gives 2),
 while the machine's other six cores were mostly idle. It ended with exit 0
 after 3,272 s (54.5 minutes) with every step passed, against the aim of 80
 minutes and the limit of 120. The first two-core run, before the BP+OSD
-decoder joined and before these cuts, took 122.7 minutes. The six-core run was made earlier at commit 3675b45, before the geometry
-change and the present step order, on cores 2 to 7 (`CI_CORES=6`) of a
-machine whose other work loaded those cores through most of it; it ended
-with every step passed, the same test total and the same mutant and
-coverage figures.
+decoder joined and before these cuts, took 122.7 minutes. The eight-core run was made
+right after it on the same machine, on a clean clone of commit 1da099b
+(which adds only the layout rules and their notes, which CI does not
+read): it ended with exit 0 after 1,031 s (17.2 minutes), with the same
+test total and the same mutant and coverage figures.
 Each step's wall clock and CPU time is given in the following table, from
 the step table that `make ci` prints.
 
-| Step | Wall clock, 2 cores | CPU time, 2 cores | Start, 2 cores | Wall clock, 6 cores | CPU time, 6 cores | Result, 2 cores |
+| Step | Wall clock, 2 cores | CPU time, 2 cores | Start, 2 cores | Wall clock, 8 cores | CPU time, 8 cores | Result, 2 cores |
 |---|---|---|---|---|---|---|
-| `test-dv` | 15:34 | 19:48 | 0:00 | 17:05 | 29:44 | passed, 193 runs |
-| `formal` | 36:36 | 26:04 | 0:00 | 25:18 | 25:02 | passed, 50 proofs and covers |
-| `test-dv_seq` | 8:44 | 5:03 | 15:34 | 16:43 | 6:42 | passed, 200 runs |
-| `test-dv_bposd` | 9:52 | 6:41 | 15:34 | 10:37 | 6:21 | passed, 56 runs |
-| `mutants` | 22:20 | 30:31 | 30:40 | 9:17 | 31:08 | passed, 86 killed, 1 proved equivalent, 3 waived |
-| `test-dv_system` | 6:22 | 6:02 | 24:18 | 18:31 | 10:09 | passed, 17 cases |
-| `lint` | 3:10 | 1:47 | 36:36 | 12:45 | 7:45 | passed |
-| `test-dv_perf` | 12:10 | 8:58 | 39:46 | 10:56 | 10:47 | passed, 7 runs |
-| `test-dv_model` | 2:34 | 2:16 | 51:56 | 8:54 | 2:29 | passed, 6 runs |
-| `test-dv_seq_model` | 0:12 | 0:08 | 53:00 | 0:40 | 0:10 | passed, 25 runs |
-| `test-dv_bposd_model` | 0:18 | 0:11 | 53:00 | 0:52 | 0:16 | passed, 188 runs |
-| `coverage` | 0:10 | 0:06 | 53:12 | 0:12 | 0:05 | passed, the three blocks' figures of section Measured results |
-| `make ci` | 54:30 | 107:41 | | 47:56 | 130:44 | 692 passed, 0 failed |
+| `test-dv` | 15:34 | 19:48 | 0:00 | 4:22 | 21:21 | passed, 193 runs |
+| `formal` | 36:36 | 26:04 | 0:00 | 17:10 | 28:11 | passed, 50 proofs and covers |
+| `test-dv_seq` | 8:44 | 5:03 | 15:34 | 5:24 | 5:37 | passed, 200 runs |
+| `test-dv_bposd` | 9:52 | 6:41 | 15:34 | 4:56 | 7:16 | passed, 56 runs |
+| `mutants` | 22:20 | 30:31 | 30:40 | 7:42 | 34:46 | passed, 86 killed, 1 proved equivalent, 3 waived |
+| `test-dv_system` | 6:22 | 6:02 | 24:18 | 4:04 | 6:18 | passed, 17 cases |
+| `lint` | 3:10 | 1:47 | 36:36 | 1:14 | 1:49 | passed |
+| `test-dv_perf` | 12:10 | 8:58 | 39:46 | 7:54 | 10:12 | passed, 7 runs |
+| `test-dv_model` | 2:34 | 2:16 | 51:56 | 2:46 | 2:29 | passed, 6 runs |
+| `test-dv_seq_model` | 0:12 | 0:08 | 53:00 | 0:14 | 0:08 | passed, 25 runs |
+| `test-dv_bposd_model` | 0:18 | 0:11 | 53:00 | 0:20 | 0:12 | passed, 188 runs |
+| `coverage` | 0:10 | 0:06 | 53:12 | 0:08 | 0:06 | passed, the three blocks' figures of section Measured results |
+| `make ci` | 54:30 | 107:41 | | 17:10 | 118:29 | 692 passed, 0 failed |
 
 The step times of the run before the cuts, on eight cores at commit
 9c7a33b, were mutants 179:56 of CPU time, the decoder's suite 33:11, the
