@@ -79,7 +79,7 @@ CXX_INCLUDES  := -I$(SEQ_DIR)/tb -I$(SEQ_DIR)/model -I$(DV_DIR)/model
 # The shipped size (D = 17), the small sizes of SMALL_DS, and a build whose
 # time starts 6,000 cycles before it wraps at 2^48, so every test program
 # crosses the wrap. Each has its own RTL and model-only binary.
-SMALL_DS    ?= 3
+SMALL_DS    ?= 3 5
 WRAP_D      ?= 17
 WRAP_RESET  ?= FFFFFFFFE890
 BUILD_NAMES := d17 $(SMALL_DS:%=d%) wrap

@@ -224,7 +224,7 @@ steps are given in the following table, in their order.
 |---|---|---|---|
 | `test-dv` | 8 | | `make -C dv test`: seven top-level builds, four of them with line coverage and the cover points (`COVERAGE_CONFIGS`), three engine-slice builds, two builds by the simulator, the RAM-view test, and every run of the table `RUNS` |
 | `formal` | 2 | | `make formal`: every proof and cover of `formal/Makefile`, the longest first |
-| `test-dv_seq` | 2 | | `make -C dv/seq test`: the sequencer's testbench at `D = 17` with coverage, at `D = 3`, and across the time wrap |
+| `test-dv_seq` | 2 | | `make -C dv/seq test`: the sequencer's testbench at `D = 17` with coverage, at `D = 3` and 5, and across the time wrap |
 | `test-dv_bposd` | 2 | | `make -C dv/bposd test`: the BP+OSD testbench in its builds `c0z` and `c1x`, both with coverage, which hold both codes and both check types |
 | `mutants` | 8 | `test-dv`, `test-dv_seq`, `test-dv_bposd` | `make mutants`: every row of the mutant table |
 | `test-dv_system` | 2 | | `make -C dv/system test`: one build of the system with coverage of the sequencer's files, which runs the 17 cases |
@@ -466,7 +466,7 @@ measured it.
 | Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on; all 62 tests of `dv/seq` pass on the netlist | `make gate`, `make gate-seq-smoke SEQ_GATE_TEST=all` |
 | Formal proofs at D = 3 | timed queue at depth 4, unbounded: every command released or dropped once in push order, a drop only of a conditional command, never before its timestamp by the wrapped time order, a flush keeps only the presented command, and the count matches; frame tracker, unbounded: results in experiment order, each with its own experiment's summaries, the summary, raw-logical and result queues within four, and no summary dropped while each decoder ends only started experiments; round slots, bounded at 16 cycles: slots handed over in tag order, once per allocation, holding results only from beats of their own tag; round credit with the former and both round FIFOs at depth 4, unbounded: at most the FIFO depth reserved, every reserved round owed, in the former or in a FIFO, one round or skip per entry, no write into a full FIFO, and words in write order; each passes through both Yosys front ends | `make formal` |
 | 90% line and branch coverage | 100.0% of 1,004 lines and 100.0% of 358 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` with no exclusion, from the sequencer's testbench and the system cases, and all 98 sequencer cover points of the test plan hit | `make coverage` (in `make ci`) |
-| Tests | the sequencer's testbench: 200 runs pass, 0 known failures (66 tests at `D = 17`, 67 at `D = 3` and 67 across the time wrap), among them `clear_race`, `time_wrap`, `start_stall` (ten experiments with `m_result_tready` low), `closing_room`, `summary_overrun` (a fifth summary dropped and counted on each type), and `sq02` and `sq05` for the abort alignments of the design review; the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` (`make -C dv/seq test`, with `pslverr` and `summary_overrun` from a rerun of its three builds after their last edit; `make -C dv/system test`) |
+| Tests | the sequencer's testbench: 267 runs pass, 0 known failures (66 tests at `D = 17`, 67 at `D = 3`, 67 at `D = 5` and 67 across the time wrap), among them `clear_race`, `time_wrap`, `start_stall` (ten experiments with `m_result_tready` low), `closing_room`, `summary_overrun` (a fifth summary dropped and counted on each type), and `sq02` and `sq05` for the abort alignments of the design review; the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` (`make -C dv/seq test`, with `pslverr` and `summary_overrun` from a rerun of its three builds after their last edit; `make -C dv/system test`) |
 
 The layout figures of `make pnr BLOCK=sequencer` are given in the next
 table, in the units of the decoder's table. Every net is routed, the router
@@ -624,11 +624,12 @@ or a step not yet built.
 - A program time left behind `now` for more than 2^47 cycles by an idle
   core is handled by a flag that is covered by reasoning only, because no
   simulation runs that long.
-- The sequencer's `D = 5` build passes its testbench (66 tests in the
-  two-core CI run of section CI steps, and by hand with
-  `make -C dv/seq test SMALL_DS=5 RTL_BUILDS=d5 MODEL_BUILDS=`), but is not
-  part of `make test`, because CI on two cores is over its time aim. The
-  simulator's own build of the sequencer's testbench runs at `D = 17` only.
+- The sequencer's `D = 5` build joined `make test` after the two-core and
+  eight-core runs of section CI steps, so their times leave it out. Its
+  build and its 67 tests passed in `make -C dv/seq test` on eight cores,
+  which took 2:52 of CPU time in all with the other three builds' runs
+  and their binaries already built. The simulator's own build of the
+  sequencer's testbench runs at `D = 17` only.
 - Active reset by CPLAY on the previous round's result works only with
   rounds longer than the spread of the readout latency. The latest-result
   table keeps one result per qubit, so a condition on a round is known only
