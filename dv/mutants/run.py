@@ -44,6 +44,8 @@ import sys
 import threading
 import time
 
+from draw import match_paren
+
 ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
@@ -385,18 +387,6 @@ def selector_of(row):
     return int(match.group(1)) if match and int(match.group(1)) > 0 else None
 
 
-def closing_paren(text, start):
-    depth = 0
-    for index in range(start, len(text)):
-        if text[index] == "(":
-            depth += 1
-        elif text[index] == ")":
-            depth -= 1
-            if depth == 0:
-                return index
-    return -1
-
-
 def expression(text):
     """True when text is one whole expression: balanced and without a statement end."""
     depth = 0
@@ -423,7 +413,7 @@ def selected_line(old, new, number):
     if heads[0] or heads[1]:
         if not (heads[0] and heads[1]) or heads[0].group(1) != heads[1].group(1):
             return None
-        ends = [closing_paren(old, heads[0].end() - 1), closing_paren(new, heads[1].end() - 1)]
+        ends = [match_paren(old, heads[0].end() - 1), match_paren(new, heads[1].end() - 1)]
         if min(ends) < 0:
             return None
         conditions = [old[heads[0].end() : ends[0]], new[heads[1].end() : ends[1]]]
