@@ -189,7 +189,9 @@ void SeqBench::check_reset_outputs(const SeqOutputs& out) {
 // With an APB access queued, its setup phase is placed in the last reset
 // cycle, so it completes in the first cycle after reset. The model has no
 // reset outputs, so the outputs are checked against the reset values from the
-// second reset cycle on, when registered outputs have taken them.
+// second reset cycle on, when registered outputs have taken them. A reset of
+// one cycle is therefore checked from the first cycle after it, against the
+// model, which resets in full at that one edge.
 void SeqBench::reset(int cycles, bool access_in_first_cycle) {
   in_reset_ = true;
   if (!access_in_first_cycle) apb.clear();
@@ -225,6 +227,7 @@ void SeqBench::reset(int cycles, bool access_in_first_cycle) {
     if (c > 0) check_reset_outputs(out);
     dut_->clock();
     if (ref_) ref_->clock();
+    check_assertions();
     ++total_;
   }
   if (keep_access) apb.enter_access();
@@ -240,6 +243,15 @@ void SeqBench::reset(int cycles, bool access_in_first_cycle) {
 // ============================================================================
 // One cycle
 // ============================================================================
+void SeqBench::check_assertions() {
+  int errors = dut_->assertion_errors();
+  if (errors > assertion_errors_) {
+    assertion_errors_ = errors;
+    fail(std::string("bound checker assertion failed") + (in_reset_ ? " in reset" : "") + ", see the message above");
+    stopped_ = true;
+  }
+}
+
 void SeqBench::step() {
   if (stopped_) return;
   while (!actions_.empty() && actions_.begin()->first <= now_) {
@@ -270,12 +282,7 @@ void SeqBench::step() {
 
   dut_->clock();
   if (ref_) ref_->clock();
-  int errors = dut_->assertion_errors();
-  if (errors > assertion_errors_) {
-    assertion_errors_ = errors;
-    fail("bound checker assertion failed, see the message above");
-    stopped_ = true;
-  }
+  check_assertions();
   ++now_;
   ++total_;
 }

@@ -122,6 +122,7 @@ class SeqBench {
   int lagged_index(uint32_t addr) const;
   void observe(const SeqInputs& in, const SeqOutputs& out);
   void check_reset_outputs(const SeqOutputs& out);
+  void check_assertions();
   void clear_agents();
 
   Options options_;
