@@ -1367,6 +1367,65 @@ bool test_short_reset(const Options& options, uint64_t seed) {
   return conclude(bench);
 }
 
+// One-cycle reset while round slots wait on slow readouts. The deadline is
+// set well past the fabric's latency, so a slot is freed only by its results.
+bool test_reset_slots_held(const Options& options, uint64_t seed) {
+  SeqBench bench(options, "reset_slots_held", seed);
+  const uint32_t slow_timeout = 4000;
+  const int wanted_held = 3;
+  prepare(bench, FeedMap::standard(), slow_timeout);
+  bench.fabric.set_latency(1950, 2050);
+  plan(bench, 0, 0, 6, 0.01, 0.01);
+
+  // Triggers accepted and not yet answered, by tag
+  std::map<int, uint64_t> waiting;
+  bench.fabric.on_trigger = [&](int tag, int, uint64_t cycle) { waiting[tag] = cycle; };
+  bench.fabric.on_readout_done = [&](int tag, int, uint64_t) { waiting.erase(tag); };
+  auto held = [&] {
+    int count = 0;
+    for (const auto& entry : waiting) count += bench.now() < entry.second + slow_timeout;
+    return count;
+  };
+
+  Program program;
+  program.add(start(20, 0, 0));
+  program.add(loop(6));
+  program.add(meas(0, false));
+  program.add(wait(100));
+  program.add(endloop());
+  program.add(meas(0, true));
+  program.add(end());
+  program.add(halt());
+  bench.load_program(program);
+  bench.run_program(0);
+  bench.run_apb();
+  bench.run_until([&] { return held() >= 4; }, 2000, "four triggers waiting on the fabric");
+  bench.run_cycles(300);
+
+  if (!bench.stopped()) {
+    int at_reset = held();
+    if (at_reset < wanted_held)
+      bench.fail(std::to_string(at_reset) + " round slots held at the reset, expected " +
+                 std::to_string(wanted_held) + " or more");
+    else if (options.verbose)
+      bench.note(std::to_string(at_reset) + " round slots held at the reset");
+  }
+  bench.reset(1);
+
+  // Second run, checked in full
+  bench.fabric.set_latency(200, 800);
+  bench.write(seqreg::ROUND_TIMEOUT, kTimeout);
+  plan(bench, 0, 0, 6, 0.01, 0.01);
+  Program second(0x100);
+  second.experiment(0, 0, 6, 20, kPeriod);
+  second.add(halt());
+  bench.load_program(second);
+  bench.run_program(second.base());
+  bench.run_apb();
+  bench.finish_program(1, 40000);
+  return conclude(bench);
+}
+
 // Abort while a command waits on m_cmd_tready, released 0 to 5 cycles after
 // the abort's access cycle, so the acceptance meets the flush
 bool test_abort_held_command(const Options& options, uint64_t seed) {
@@ -2400,6 +2459,7 @@ void register_tests() {
   add("tag_lap", test_tag_lap);
   add("reset_mid_experiment", test_reset_mid_experiment);
   add("short_reset", test_short_reset);
+  add("reset_slots_held", test_reset_slots_held);
   add("abort_held_command", test_abort_held_command);
   add("first_cycle", test_first_cycle);
   add("sr01", test_sr01);
