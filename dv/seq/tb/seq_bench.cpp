@@ -187,11 +187,10 @@ void SeqBench::check_reset_outputs(const SeqOutputs& out) {
 
 // Garbage on every input, with every valid high, none of which may be taken.
 // With an APB access queued, its setup phase is placed in the last reset
-// cycle, so it completes in the first cycle after reset. The model has no
-// reset outputs, so the outputs are checked against the reset values from the
-// second reset cycle on, when registered outputs have taken them. A reset of
-// one cycle is therefore checked from the first cycle after it, against the
-// model, which resets in full at that one edge.
+// cycle, so it completes in the first cycle after reset. The outputs are
+// checked against their reset values in every reset cycle, the first one
+// included, because a reset of one cycle has no other. The model resets in
+// full at that one edge.
 void SeqBench::reset(int cycles, bool access_in_first_cycle) {
   in_reset_ = true;
   if (!access_in_first_cycle) apb.clear();
@@ -224,7 +223,7 @@ void SeqBench::reset(int cycles, bool access_in_first_cycle) {
     dut_->apply(in);
     if (ref_) ref_->apply(in);
     SeqOutputs out = dut_->outputs();
-    if (c > 0) check_reset_outputs(out);
+    check_reset_outputs(out);
     dut_->clock();
     if (ref_) ref_->clock();
     check_assertions();
