@@ -141,8 +141,11 @@ module cq_seq_collect_checker #(
                      SEQ_TAG_W'(alloc_count - handed_count))
     else $error("slot holds a tag outside the open window");
 
+    // A reset of one cycle frees the held slots, and $fell sees the fall in
+    // the cycle after it, which disable iff no longer masks.
     a_busy_fall :
-    assert property ($fell(slot_busy[slot]) |-> $past(slot_handover && form_slot == slot))
+    assert property (!$past(!rst_n) && $fell(slot_busy[slot]) |->
+                     $past(slot_handover && form_slot == slot))
     else $error("slot freed without a handover");
 
     a_discard_untriggered :
