@@ -79,30 +79,33 @@ module cq_seq_frame_checker #(
       {s_frame_x_tdata, s_frame_x_tlast}
   ));
 
-  // a status beat counts in the second cycle after its acceptance
+  // A status beat counts in the second cycle after its acceptance. A reset
+  // in the cycle between clears the count, and the property reads that
+  // cycle's rst_n because disable iff does not reach back to it.
   a_invalid_z :
-  assert property (ev_invalid[0] == $past(
+  assert property (ev_invalid[0] == ($past(rst_n) && $past(
       s_frame_z_tvalid && s_frame_z_tready && s_frame_z_tlast && !s_frame_z_tdata[FST_VALID], 2
-  ));
+  )));
 
   a_invalid_x :
-  assert property (ev_invalid[1] == $past(
+  assert property (ev_invalid[1] == ($past(rst_n) && $past(
       s_frame_x_tvalid && s_frame_x_tready && s_frame_x_tlast && !s_frame_x_tdata[FST_VALID], 2
-  ));
+  )));
 
   // ==========================================================================
   // Queues
   // ==========================================================================
 
-  // a push into a full queue that no join empties is dropped and counted
+  // A push into a full queue that no join empties is dropped and counted
+  // in the next cycle, unless the push was in a reset cycle.
   a_summary_z_drop :
   assert property (ev_summary_drop[0] == $past(
-      summary_push[0] && summary_z_count == SEQ_SUMMARIES && !result_joined
+      rst_n && summary_push[0] && summary_z_count == SEQ_SUMMARIES && !result_joined
   ));
 
   a_summary_x_drop :
   assert property (ev_summary_drop[1] == $past(
-      summary_push[1] && summary_x_count == SEQ_SUMMARIES && !result_joined
+      rst_n && summary_push[1] && summary_x_count == SEQ_SUMMARIES && !result_joined
   ));
 
   a_summary_z_bound :
@@ -137,11 +140,20 @@ module cq_seq_frame_checker #(
   logic [31:0] x_pushed;
   logic        ripe;
 
+  // cleared in reset, as the counts are, so a reset of one cycle leaves
+  // no push behind
   always_ff @(posedge clk) begin
-    raw_valid_q       <= raw_valid;
-    summary_z_count_q <= summary_z_count;
-    summary_x_count_q <= summary_x_count;
-    result_joined_q   <= result_joined;
+    if (!rst_n) begin
+      raw_valid_q       <= 1'b0;
+      summary_z_count_q <= '0;
+      summary_x_count_q <= '0;
+      result_joined_q   <= 1'b0;
+    end else begin
+      raw_valid_q       <= raw_valid;
+      summary_z_count_q <= summary_z_count;
+      summary_x_count_q <= summary_x_count;
+      result_joined_q   <= result_joined;
+    end
   end
 
   assign z_pushed = summary_z_count - summary_z_count_q + 32'(result_joined_q);
