@@ -72,7 +72,9 @@ module cq_seq_core_checker #(
   // Shadow state
   // ==========================================================================
 
-  // previous-cycle values, kept by hand rather than with $past
+  // Previous-cycle values are kept by hand rather than with $past. The flags
+  // and slot_busy_q read zero after a reset of one cycle, as after a longer
+  // one, and rd_qid_q is read only behind hold_query_q.
   logic                 abort_q;
   logic [          3:0] slot_busy_q;
   logic [SEQ_QID_W-1:0] rd_qid_q;
@@ -81,7 +83,7 @@ module cq_seq_core_checker #(
 
   always_ff @(posedge clk) begin
     abort_q      <= abort & rst_n;
-    slot_busy_q  <= slot_busy;
+    slot_busy_q  <= slot_busy & {4{rst_n}};
     rd_qid_q     <= rd_qid;
     hold_query_q <= hold_query & rst_n;
     redirect_q   <= redirect & rst_n;
