@@ -154,7 +154,7 @@ build: build-top build-engine build-sim
 TOP_TESTS := random_paced random_b2b budget core_edge_chain corner_cluster final_round_positions final_seams \
              final_seams_after_reset short_after_long output_stall out_of_order lengths \
              reset_mid_traffic reset_apb_first_cycle reset_storm protocol enable_toggle weight_write overflow mixed cases ring_status \
-             overflow_boundary registers reset_first_beat defect_limit
+             overflow_boundary registers reset_first_beat reset_one_cycle defect_limit
 
 # overflow_boundary and registers need windows that can pass the defect limit,
 # so they run at D = 17 and in the -m32 build only. seam_overflow runs a case

@@ -1341,6 +1341,56 @@ bool test_reset_first_beat(const Options& options) {
   return pass && !bench.failed();
 }
 
+// A reset of exactly one cycle in mid traffic, with a segment open, a peel
+// running and a frame word waiting on a stalled output. In that one reset
+// cycle the bound checkers still sample the busy state, which a longer reset
+// has cleared by its last cycle. Round 0 of a new experiment is offered in
+// the first cycle after it, and the experiments after it are checked.
+bool test_reset_one_cycle(const Options& options) {
+  uint64_t seed = seed_of(options, 271);
+  Bench bench(options, seed);
+  const cq::Geometry& geometry = bench.geometry();
+  int d = geometry.d;
+  double p = rate(options.p, 0.01), q = rate(options.q, 0.01);
+  bench.reset(5);
+
+  // Traffic to reset into
+  for (int e = 0; e < 3; ++e) {
+    bench.add_experiment(cq::make_noisy_experiment(geometry, 8 * d + e, 2 * p, 2 * q, seed * 100 + e), 2, 2, 0);
+  }
+  bench.stall_output_until(~0ull);
+  bool reached = false;
+  uint64_t limit = bench.cycle() + 4000000;
+  while (!reached && !bench.failed() && bench.cycle() < limit) {
+    bench.run_cycles(1);
+    reached = bench.accepted_beats() > 2 * d && bench.accepted_beats() < bench.planned_beats() &&
+              bench.frame_valid() && bench.peels_active() > 0;
+  }
+  if (!reached) {
+    bench.fail("testbench plan: no reset point with a peel running and a frame word waiting");
+    return false;
+  }
+  std::printf("  reset_one_cycle: reset at cycle %llu after %d of %d beats, %d segments out, %d peels running\n",
+              static_cast<unsigned long long>(bench.cycle()), bench.accepted_beats(), bench.planned_beats(),
+              bench.segments_received(), bench.peels_active());
+  bool pass = !bench.failed();
+
+  bench.stall_output_until(0);
+  bench.set_ready(ReadyMode::Random, 0.7);
+  bench.clear_apb();
+  bench.reset(1);
+  bench.check_first_cycle_after_reset();
+  bench.apb_expect(CQ_REG_WEIGHTS, 0xffffffffu, CQ_WEIGHTS_RESET, "WEIGHTS after reset");
+  bench.add_experiment(cq::make_noisy_experiment(geometry, 2 * d + 5, p, q, seed * 100 + 10), 2, 2, 0);
+  bench.add_experiment(cq::make_noisy_experiment(geometry, d + 2, p, q, seed * 100 + 11), 2, 2, 0);
+  pass &= finish(bench, "reset_one_cycle", 20ull * 1000 * 1000);
+  if (bench.accepted_beats() == 0 || bench.accept_cycle(0) != bench.reset_end_cycle()) {
+    bench.fail("round 0 after the reset was not accepted in the first cycle");
+    pass = false;
+  }
+  return pass && !bench.failed();
+}
+
 // Windows at the defect limit and one past it: an A window and a B window
 // holding exactly MAX_DEFECTS defects, and an A window holding one more
 bool test_defect_limit(const Options& options) {
@@ -1539,6 +1589,7 @@ void register_tests() {
   tests.push_back({"overflow_boundary", test_overflow_boundary, "limits"});
   tests.push_back({"registers", test_registers, "limits"});
   tests.push_back({"reset_first_beat", test_reset_first_beat, "default"});
+  tests.push_back({"reset_one_cycle", test_reset_one_cycle, "default"});
   tests.push_back({"defect_limit", test_defect_limit, "default"});
   tests.push_back({"seam_overflow", test_seam_overflow, "limits"});
 }
