@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "bits.h"
 #include "bp_bench.h"
 #include "bp_regs.h"
 
@@ -1000,6 +1001,101 @@ bool test_reset_mid_stream(const Options& options) { return reset_stream(options
 
 bool test_reset_one_cycle(const Options& options) { return reset_stream(options, 1651, "reset_one_cycle", 1, 1); }
 
+// Resets of one cycle while window 1 of an experiment runs BP, runs OSD and
+// sends its segment, with a nonzero carry held in each case. STATUS is read
+// just before each reset, and a full run follows it.
+bool test_reset_one_cycle_steps(const Options& options) {
+  const std::string name = "reset_one_cycle_steps";
+  uint64_t seed = seed_of(options, 1661);
+  Bench bench(options, seed);
+  bench.reset(3);
+  int W = bench.W();
+  cqbp::Settings settings = defaults(bench, 2);
+
+  // Window 1 runs OSD, with a carry into it and out of it
+  cqbp::Experiment chosen;
+  std::vector<cqbp::WindowResult> results;
+  bool have = false;
+  double rate = 0;
+  for (size_t r = 0; r < kDense.size() && !have; ++r) {
+    for (int t = 0; t < 40 && !have; ++t) {
+      chosen = cqbp::make_experiment(bench.build(), 2 * W + bench.C(), kDense[r], kDense[r], seed * 1000 + t);
+      results = bench.model().decode_experiment(chosen.rounds, settings);
+      have = results.size() >= 3 && results[1].osd_ran && count_ones(results[0].carry) > 0 &&
+             count_ones(results[1].carry) > 0;
+      rate = kDense[r];
+    }
+  }
+  if (!stimulus(bench, have, "an experiment whose window 1 runs OSD with a carry in and out")) {
+    return finish(bench, name);
+  }
+  std::printf("  %s: noise at p = q = %g, window 1 of %zu: iterations %d, osd %d, reasons %u, carry in %d, "
+              "carry out %d bits\n",
+              name.c_str(), rate, results.size(), results[1].iterations, results[1].osd_ran, results[1].reasons,
+              count_ones(results[0].carry), count_ones(results[1].carry));
+
+  uint32_t status = 0;
+  auto read_status = [&bench, &status] {
+    bench.apb_read(bpreg::kStatus, [&status](uint32_t data, bool) { status = data; });
+    return bench.run_apb();
+  };
+  auto started = [&bench](int windows) {
+    return bench.run_until([&bench, windows] { return bench.windows_started() >= windows; }, 100000,
+                           "a window start");
+  };
+
+  const char* steps[] = {"BP", "OSD", "the commit"};
+  for (int step = 0; step < 3 && !bench.stopped(); ++step) {
+    bench.set_ready(ReadyMode::Always);
+    write_settings(bench, settings);
+    int base = bench.planned_segments();
+    bench.add_experiment(chosen, 0);
+    bool reached = false;
+    status = 0;
+    if (step == 0) {
+      // Loading takes at most W + 4 cycles and two iterations at least
+      // 2 * (W + 8), so BP runs in the cycles read here
+      reached = started(base + 2) && count_ones(bench.starts()[base + 1].carry) > 0;
+      bench.run_cycles(W + 6);
+      reached = reached && read_status() && (status & bpreg::kStatusBusy) && !(status & bpreg::kStatusOsd);
+    } else if (step == 1) {
+      reached = started(base + 2) && count_ones(bench.starts()[base + 1].carry) > 0;
+      for (int poll = 0; poll < 2000 && reached && !(status & bpreg::kStatusOsd); ++poll) reached = read_status();
+      bench.run_cycles(3);
+      reached = reached && read_status() && (status & bpreg::kStatusOsd);
+    } else {
+      // Window 1 commits once segment 0 is out, and its segment is held
+      // after two beats
+      reached = bench.run_until(
+          [&bench, base] { return bench.windows_started() >= base + 2 && bench.segments_received() >= base + 1; },
+          100000, "segment 0");
+      bench.hold_output(true);
+      reached = reached && bench.run_until([&bench] { return bench.dut().m_frame_tvalid != 0; }, 100000,
+                                           "the commit of window 1");
+      bench.hold_output(false);
+      bench.run_cycles(2);
+      bench.hold_output(true);
+      reached = reached && read_status() && (status & bpreg::kStatusBusy) && bench.dut().m_frame_tvalid &&
+                bench.segments_received() == base + 1;
+      bench.hold_output(false);
+    }
+    int carry = bench.windows_started() > base ? count_ones(bench.starts().back().carry) : 0;
+    std::printf("  reset in %s at cycle %llu: STATUS 0x%08x, %d windows of the experiment started, %d segments "
+                "out, carry of %d bits at the last window start\n",
+                steps[step], static_cast<unsigned long long>(bench.cycle()), status, bench.windows_started() - base,
+                bench.segments_received() - base, carry);
+    if (!stimulus(bench, reached, std::string("window 1 in ") + steps[step] + " at the reset")) break;
+    bench.reset(1);
+
+    write_settings(bench, defaults(bench));
+    bench.add_experiment(cqbp::make_experiment(bench.build(), 2 * W + step, 0.015, 0.015, seed * 100 + step), 0);
+    bench.run(200000);
+    bench.check_idle_registers();
+  }
+  bench.summary(name);
+  return !bench.failed();
+}
+
 bool test_enable_toggle(const Options& options) {
   uint64_t seed = seed_of(options, 1701);
   Bench bench(options, seed);
@@ -1186,6 +1282,7 @@ void register_tests() {
   registry.push_back({"osd_commit_held", test_osd_commit_held, "default"});
   registry.push_back({"reset_mid_stream", test_reset_mid_stream, "default"});
   registry.push_back({"reset_one_cycle", test_reset_one_cycle, "default"});
+  registry.push_back({"reset_one_cycle_steps", test_reset_one_cycle_steps, "default"});
   registry.push_back({"enable_toggle", test_enable_toggle, "default"});
   registry.push_back({"counters_irq", test_counters_irq, "default"});
   registry.push_back({"perf_stream", test_perf_stream, "perf"});
