@@ -83,6 +83,31 @@ endef
 
 $(foreach m,$(MEASUREMENTS),$(eval $(call perf_target,$(m))))
 
+# Throughput across WEIGHTS (Ws digit first) at the default seed and one more.
+# Not part of make test, because the target is claimed at the reset weights
+# only. Each run prints one line, and a log without its result line fails.
+WEIGHT_PAIRS := 22 14 41 13 31 24 42 44 11
+WEIGHT_SEEDS := 41 7
+WEIGHT_LOGS  := $(foreach w,$(WEIGHT_PAIRS),$(foreach s,$(WEIGHT_SEEDS),$(BUILD)/logs/throughput_w$(w)_s$(s).log))
+
+define weights_rule
+$(BUILD)/logs/throughput_w$(1)_s$(2).log: $(PERF_BIN) FORCE
+	@mkdir -p $(BUILD)/logs
+	@cd $(BUILD)/logs && timeout 1800 $(PERF_BIN) $(RUN_FLAGS) +test=throughput +weights=$(1) +seed=$(2) \
+	  $$(EXTRA) > $$@ 2>&1; echo "exit $$$$?" >> $$@
+endef
+
+$(foreach w,$(WEIGHT_PAIRS),$(foreach s,$(WEIGHT_SEEDS),$(eval $(call weights_rule,$(w),$(s)))))
+
+.PHONY: perf-throughput-weights
+perf-throughput-weights: $(WEIGHT_LOGS)
+	@missing=0; for log in $^; do \
+	  result=$$(sed -n 's/^  throughput result: //p' $$log); \
+	  verdict=$$(sed -n 's/^\(PASS\|FAIL\) throughput .*/\1/p' $$log); \
+	  [ -n "$$result" ] || { result="no result line"; missing=1; }; \
+	  echo "$$(basename $$log .log): $$result, $${verdict:-FAIL} ($$(grep '^exit ' $$log))"; \
+	done; [ $$missing -eq 0 ]
+
 FORCE:
 
 # ----------------------------------------------------------------------------

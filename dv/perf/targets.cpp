@@ -34,7 +34,7 @@ struct PerfOptions {
   Options bench;
   int segments = kLatencySegments;
   int patterns = kRandomPatterns;
-  int ws = 2, wt = 2;  // weights of the low-weight cases
+  int ws = 2, wt = 2;  // weights of the throughput and low-weight cases
 };
 
 uint64_t seed_of(const Options& options, uint64_t fallback) { return options.seed_given ? options.seed : fallback; }
@@ -112,7 +112,9 @@ class Recorder {
     uint64_t last_progress = bench_.cycle();
     while (bench_.accepted_beats() < bench_.planned_beats() ||
            bench_.segments_received() < bench_.segments_expected()) {
-      if (poll_status && bench_.apb_idle()) {
+      // Polling starts with round 0 accepted. A read queued on every idle
+      // cycle before then holds back the WEIGHTS write that round 0 waits for.
+      if (poll_status && bench_.accepted_beats() > 0 && bench_.apb_idle()) {
         bench_.apb_read(CQ_REG_STATUS, [this](uint32_t value, bool) {
           int waiting = static_cast<int>((value & CQ_STATUS_WAITING_MASK) >> CQ_STATUS_WAITING_SHIFT);
           int ring = static_cast<int>((value & CQ_STATUS_RING_MASK) >> CQ_STATUS_RING_SHIFT);
@@ -217,9 +219,11 @@ bool run_throughput(const PerfOptions& perf) {
   bench.set_ready(ReadyMode::Always);
 
   Recorder recorder(bench, d);
-  recorder.add(cq::make_noisy_experiment(geometry, kThroughputSegments * d, p, q, seed * 1000 + 1), kPaced);
-  std::printf("  throughput: one experiment of %d rounds at p = %.4f, q = %.4f, one round every %d cycles\n",
-              kThroughputSegments * d, p, q, kPaced);
+  recorder.add(cq::make_noisy_experiment(geometry, kThroughputSegments * d, p, q, seed * 1000 + 1), kPaced, perf.ws,
+               perf.wt);
+  std::printf("  throughput: one experiment of %d rounds at p = %.4f, q = %.4f, weights Ws=%d Wt=%d, one round every "
+              "%d cycles\n",
+              kThroughputSegments * d, p, q, perf.ws, perf.wt, kPaced);
   bool ran = recorder.run(static_cast<uint64_t>(kThroughputSegments) * d * kPaced * 4, true, options.watchdog);
   bench.summary("throughput");
 
@@ -264,6 +268,27 @@ bool run_throughput(const PerfOptions& perf) {
   verdict.figure("chain A_k + B_(k-1)", "largest " + number(chain) + " cycles at k = " + std::to_string(chain_k) +
                      " (A_0 alone " + number(core0) + ")",
                  "at most " + number(kChainBudget), chain_k >= 0 && chain <= kChainBudget);
+
+  // Segments of either kind committed past the chain budget
+  int late_cores = 0, late_seams = 0;
+  uint64_t slowest = 0;
+  for (size_t n = 0; n < recorder.segments().size(); ++n) {
+    uint64_t cycles = recorder.latency(static_cast<int>(n));
+    slowest = std::max(slowest, cycles);
+    if (cycles > kChainBudget) (recorder.segments()[n].seam ? late_seams : late_cores)++;
+  }
+  std::printf("  throughput: %d cores and %d seams committed more than %llu cycles after their needed round, "
+              "slowest %llu\n",
+              late_cores, late_seams, static_cast<unsigned long long>(kChainBudget),
+              static_cast<unsigned long long>(slowest));
+
+  // One line for the runs across weights
+  std::printf("  throughput result: Ws=%d Wt=%d seed %llu, %llu stall cycles, PEAK_WAITING %d, STATUS peak %d, "
+              "largest chain %llu, %d segments past %llu\n",
+              perf.ws, perf.wt, static_cast<unsigned long long>(seed),
+              static_cast<unsigned long long>(bench.stall_cycles()), recorder.peak_waiting(), recorder.max_waiting(),
+              static_cast<unsigned long long>(chain), late_cores + late_seams,
+              static_cast<unsigned long long>(kChainBudget));
   return verdict.passed() && !bench.failed();
 }
 
