@@ -415,7 +415,7 @@ seeds. Each names the make target that measured it.
 
 | Target (requirements) | Measured | Make target |
 |---|---|---|
-| Throughput at p = q = 1%: 40 segments at one round per 400 cycles, `s_syn_tready` never low, at most two windows waiting | every round accepted 400 cycles after the previous one over 680 rounds (40 segments), 0 stall cycles, at most 2 windows waiting, largest A_k plus B_(k-1) chain 17,661 cycles against a 30,000-cycle budget | `make perf-throughput` |
+| Throughput at p = q = 1%: 40 segments at one round per 400 cycles, `s_syn_tready` never low, at most two windows waiting | at the reset weights (`Ws = Wt = 2`), every round accepted 400 cycles after the previous one over 680 rounds (40 segments), 0 stall cycles, at most 2 windows waiting, largest A_k plus B_(k-1) chain 17,661 cycles against a 30,000-cycle budget | `make perf-throughput` |
 | Commit latency at p = q = 0.5%: 99th percentile at most 30,000 cycles | 9,137 cycles over 1,000 segments | `make perf-latency` |
 | Accuracy at p = q = 2%: windowed failure rate per segment within 1.25 times whole-experiment decoding | Z checks 1.025, X checks 1.005 (4,000 experiments of 6 segments each, 24,000 segments per check type, fixed seeds) | `make model-test` (`accuracy`) |
 | No error of weight 8 or less flips the logical observable | 0 flips over 887 cases of weight 1 to 8 at the top level at each of the weights (2,2), (1,1), (3,3) and (4,4); 0 flips in the model search, which also covers weights (1,4) and (4,1) up to the weighted bound | `make perf-low-weight`, `make model-test` (`lowweight`) |
@@ -551,6 +551,21 @@ or a step not yet built.
   bound. In 133 of the 850 peeled engine-test windows at `D = 17` the RTL
   made up to 25 more grow requests than the model counts frontier visits,
   with the same results (`make -C dv engine-budget`).
+- The throughput target is claimed at `Ws = Wt = 2`, the reset value of
+  WEIGHTS, which accepts any pair from 1 to 4 at run time. The target's
+  40-segment stream at 1% was run at nine weight pairs with seeds 41 and 7
+  (`make perf-throughput-weights`, not part of `make test`). Every run was
+  bit-exact with at most 2 windows waiting, and the target held on both
+  seeds at `Ws = Wt = 1`, `Ws = Wt = 2`, `Ws = Wt = 4` and
+  `Ws = 2, Wt = 4`. At a weight ratio of 4 the stream stalls `s_syn`.
+  `s_syn_tready` is held low for 73,157 and 48,660 cycles at `Ws = 1, Wt = 4` and for 18,364
+  and 22,668 cycles at `Ws = 4, Wt = 1`, the largest A_k plus B_(k-1) chain
+  reaches 62,142 cycles, and 33 to 39 of the 40 segments commit more than
+  30,000 cycles after their needed round. At `Ws = 1, Wt = 3` seed 41
+  stalls for 2,631 cycles and seed 7 not at all, with largest chains of
+  37,829 and 32,261 cycles. `Ws = 3, Wt = 1` never stalls, but its largest
+  chains are 33,394 and 30,347 cycles. At `Ws = 4, Wt = 2` the chain is
+  29,652 cycles on seed 41 and 30,754 on seed 7.
 - Three same-table paths are kept by reasoning: the peeler's walk update
   (toggle read data through a tag compare into that table's write data),
   the defect test's tag compare that holds back the next state-table read,
