@@ -50,11 +50,13 @@ Each beat on ``s_syn`` is one round of raw stabilizer outcomes. A beat with
 and the next beat is round 0 of a new experiment. A proper final round has
 both bits set. A beat with exactly one of them set still ends the
 experiment, sets the protocol error, and makes the experiment's last A window
-invalid (reason protocol). ``s_syn_tready`` is low while ``rst_n`` is low,
-while the enable bit is clear, and while the ring has no free slot for the
-next segment. Ingest compresses one defect per cycle, so a round with many
-defects can also hold ``s_syn_tready`` low briefly. Rounds may arrive back to
-back.
+invalid (reason protocol). Rounds may arrive back to back.
+
+Ingest holds up to two rounds ahead of the ring. ``s_syn_tready`` is low
+while ``rst_n`` is low, while the enable bit is clear, and while two rounds
+wait in that buffer. Rounds wait while the slot of the next segment is not
+free, while the round ahead of them is compressed at one defect per cycle,
+and for one further cycle when a segment closes.
 
 4 Frame output
 ==============
@@ -81,8 +83,9 @@ An invalid segment has an all-zero frame delta and a zero flip. The stream
 follows the AXI4-Stream rules: once ``m_frame_tvalid`` is high it stays high
 and the word stays stable until accepted. A segment is committed when its
 status beat is accepted, and its slot is released only then, so a stalled
-output fills the ring and finally holds ``s_syn_tready`` low. Nothing is
-dropped.
+output fills the ring and then the ingest buffer. From an empty ring, with
+segments of ``D`` rounds, ``RING_SLOTS * D + 2`` rounds (138 in the product
+build) are taken before ``s_syn_tready`` falls. Nothing is dropped.
 
 5 Registers
 ===========
@@ -126,12 +129,12 @@ occupancy in four bits, and PARAMS reports the ring slot count in four
 bits. In a build with 16 slots, PARAMS reads 0 in that field and STATUS
 reads 0 when the ring is full.
 
-The weights are latched at the first round of each experiment, so a weight
-write during an experiment takes effect at the next one. Clearing the enable
-bit holds ``s_syn_tready`` low from the next beat on. Windows whose rounds
-have all arrived are still decoded and committed, and up to three segments
-stay pending until the bit is set again, after which the stream resumes with
-no loss.
+An experiment is decoded with the value of WEIGHTS in the cycle in which its
+round 0 is taken, so a write in that cycle or later applies from the next
+experiment. Clearing the enable bit holds ``s_syn_tready`` low from the next
+beat on. Windows whose rounds have all arrived are still decoded and
+committed, and up to three segments stay pending until the bit is set again,
+after which the stream resumes with no loss.
 
 6 Reset
 =======

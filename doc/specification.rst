@@ -283,8 +283,10 @@ section 3.5.
 Every segment gets a sequence number that counts from 0 after reset, modulo
 ``2^16``, and keeps counting across experiments. It occupies slot
 ``seq mod RING_SLOTS`` in the defect store, the dispatcher's slot table and
-the reorder buffer. Ingest admits a segment when its first round is to be
-written and its slot is free, and holds ``s_syn_tready`` low otherwise.
+the reorder buffer. Ingest takes rounds into a buffer of two rounds ahead of
+the ring, and admits a segment when its first round is at the head of that
+buffer and its slot is free. Until then the round waits in the buffer, and
+``s_syn_tready`` falls only once the buffer is full.
 Each slot records the segment's experiment index, whether it is the first
 and the last segment of its experiment, its round count, its weights, its
 bank overflow and protocol flags, and its window states. The two artificial
@@ -332,10 +334,11 @@ last flags, so no rule reaches across an experiment boundary.
 6.4 Enable and weights
 ----------------------
 
-The weights are latched at the first round of each experiment and used by
-every window of that experiment. Clearing the enable bit stops ingest at
-the next beat boundary. Every window whose rounds have arrived is still
-decoded and committed.
+Every window of an experiment uses the value of WEIGHTS in the cycle in
+which round 0 of the experiment is taken, so a write in that cycle applies
+from the next experiment. Clearing the enable bit stops ingest at the next
+beat boundary. Every window whose rounds have arrived is still decoded and
+committed.
 
 7 Unit interfaces
 =================

@@ -236,9 +236,9 @@ given in the following table.
 2.6 Registers and weights
 -------------------------
 
-The weights are latched at the first round of each experiment, and the
-interrupt follows the ERRORS and IRQ_ENABLE bits. The tests and cover
-points are given in the following table.
+Each experiment uses the weights of the cycle in which its round 0 is
+taken, and the interrupt follows the ERRORS and IRQ_ENABLE bits. The tests
+and cover points are given in the following table.
 
 .. list-table::
    :header-rows: 1
