@@ -152,7 +152,8 @@ Offset Name             Type  Reset        Fields
 0x004  PARAMS           RO    build        [7:0] ``D``, [14:8] feedlines, [19:16]
                                            round slots, [27:20] FIFO depth
                                            (a depth of 64 reads 64)
-0x008  CTRL             W1    0            [0] run, [1] abort; reads
+0x008  CTRL             W1    0            [0] run, [1] abort, and a write with
+                                           both bits set is an abort alone; reads
                                            [0] running
 0x00C  STATUS           RO    0            [0] running, [1] busy, [2]
                                            experiment open, [3] halted by a
@@ -209,9 +210,10 @@ Offset Name             Type  Reset        Fields
 0x0A0  MAP_ADDR         RW    0            [6:0] feedline of the map window
 0x0A4  MAP_WDATA0       RW    0            map entry bits 31:0 to write
 0x0A8  MAP_WDATA1       RW    0            map entry bits 63:32 to write
-0x0AC  MAP_WDATA2       RW    0            [23:0] map entry bits 87:64; a
-                                           write stores the entry at MAP_ADDR
-                                           and increments MAP_ADDR
+0x0AC  MAP_WDATA2       RW    0            [23:0] map entry bits 87:64, and
+                                           bits 31:24 are not kept and read
+                                           zero; a write stores the entry at
+                                           MAP_ADDR and increments MAP_ADDR
 0x0B0  MAP_RDATA0       RO    0            bits 31:0 of the entry at MAP_ADDR
 0x0B4  MAP_RDATA1       RO    0            bits 63:32
 0x0B8  MAP_RDATA2       RO    0            [23:0] bits 87:64
@@ -233,14 +235,15 @@ Offset Name             Type  Reset        Fields
 A write of PROG_ADDR while the core is halted, or of MAP_ADDR while no
 experiment is open, reads the word at the new address into PROG_RDATA or
 MAP_RDATA, where it can be read from the second cycle after the write, so a
-read in the next APB access sees it. A data write that increments
-the address does not update the read registers. MAP_RDATA reads zero while
-MAP_ADDR is ``NUM_FEEDLINES`` or more. Counters are 32
-bits and wrap. A counter event in the same cycle as a write to CNT_CLEAR is
-not counted, and the FIFO occupancy left by the transfers of that cycle does
-not enter PEAK_FIFO. A counter, an ERRORS bit and ``irq`` follow their event
-within six cycles, so software and tests compare them once the block is
-idle.
+read in the next APB access sees it. The read registers keep the word last
+read through a data write that increments the address, and through a write
+of PROG_ADDR while the core runs or of MAP_ADDR while an experiment is open.
+MAP_RDATA reads zero while MAP_ADDR is ``NUM_FEEDLINES`` or more. Counters
+are 32 bits and wrap. A counter event in the same cycle as a write to
+CNT_CLEAR is not counted, and the FIFO occupancy left by the transfers of
+that cycle does not enter PEAK_FIFO. A counter, an ERRORS bit and ``irq``
+follow their event within six cycles, so software and tests compare them
+once the block is idle.
 
 5.2 Refused accesses
 --------------------
@@ -284,7 +287,7 @@ Role Name       Index
 The map RAM keeps the role and the low ceil(log2(D²)) bits of each index
 (all nine at ``D = 17``, four at ``D = 3`` and five at ``D = 5``). Index
 bits above those are dropped when the entry is written and read back as
-zero in MAP_RDATA, while MAP_WDATA0 to 2 read back as written. The kept
+zero in MAP_RDATA, while MAP_WDATA0 to 2 keep them as written. The kept
 bits are the index that the collector uses, so software must write the
 bits above as zero. A result whose kept index is past the last qubit of its
 role is dropped as unexpected (Sequencer Specification, section 4.2).

@@ -203,10 +203,11 @@ is read in ``E``. The rules below give every execute cycle.
    cycle ``B`` (section 8.1).
 
 A stall never moves PT, so a stall that outlasts a command's timestamp makes
-that command late. A MEAS stalled for credit counts one slip cycle for every
-stall cycle ``c`` with ``c`` at or past its trigger's timestamp, in the
-order of section 1. A slipped
-MEAS marks its round, and the experiment's result carries the timing flag.
+that command late. A MEAS counts one slip cycle for every cycle ``c`` in
+which it has no credit and ``c`` is at or past its trigger's timestamp in
+the order of section 1, whether or not the queue is also full. A slipped
+MEAS marks its round, and the experiment's result carries the timing flag,
+also when an abort discards its round.
 
 3 Timed queue
 =============
@@ -469,15 +470,18 @@ effect in cycle ``B = A + 1``:
   results are dropped; a late acceptance after ``B`` counts in CNT_LATE and
   sets ERRORS LATE, but sets no experiment's timing flag, because its slot
   has already closed);
-- slots whose trigger was accepted complete normally;
+- slots whose trigger was accepted complete normally, and an experiment
+  whose final trigger was accepted by the end of ``B`` gets a normal
+  result, with its raw logical and the aborted flag clear;
 - if the core's experiment is open and its final MEAS has not executed, a
   closing entry follows the last slot allocated and is formed in
   ``max(B + 3, F(last) + 1)``;
 - a discarded final slot is formed as that experiment's closing entry.
 
-STATUS busy is set from ``B + 1`` until every closing entry is formed. An
-abort with no run and no open experiment discards the queue and does
-nothing else.
+STATUS busy is set from ``B + 1`` until the closing round of the aborted
+experiment is formed, which is its final round when its final trigger was
+accepted by the end of ``B``. An abort with no run and no open experiment
+discards the queue and does nothing else.
 
 8.2 Program errors
 ------------------
