@@ -710,5 +710,8 @@ or a step not yet built.
   be reached with this RTL; `osd_commit_held` holds the segment ahead past
   the window's step bounds and checks that no stream ends while the commit
   waits.
+- The lattice-surgery merge decoder, which the requirements list among the
+  blocks needed, is not built yet. The blocks are added one at a time, and
+  that one comes after the BP+OSD decoder.
 
 Tool versions and the tool that runs each step are in `tools/README.rst`.
