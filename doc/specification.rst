@@ -948,5 +948,5 @@ walk. The defect term covers the visited tests and the root walks.
 
 The throughput and chain figures
 are claimed at ``Ws = Wt = 2``. The largest A_k plus B_(k-1) chain over a
-40-segment run at 1% is 17,658 cycles (``make perf-throughput``), against
+40-segment run at 1% is 17,661 cycles (``make perf-throughput``), against
 the 30,000-cycle budget.

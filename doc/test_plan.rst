@@ -226,7 +226,7 @@ given in the following table.
      - ``c_beat_offered_in_reset``, ``c_beat_first_cycle_after_reset``
    * - Reset while each unit is busy
      - ``reset_first_beat``, ``reset_storm``, ``reset_mid_traffic``,
-       ``final_seams_after_reset``
+       ``reset_one_cycle``, ``final_seams_after_reset``
      - ``c_reset_mid_experiment``, ``c_reset_ingest_busy``,
        ``c_reset_store_busy``, ``c_reset_dispatcher_busy``,
        ``c_reset_engine_busy``, ``c_reset_peeler_busy``,
@@ -522,6 +522,10 @@ round, and checks every port against the model.
    * - ``reset_mid_experiment``
      - reset at a random cycle of a run, then a new program
      - reset outputs, RAMs kept, the next run
+   * - ``reset_slots_held``
+     - a reset of one cycle while three or more round slots wait on
+       readouts 2,000 cycles late, then a new experiment
+     - reset outputs in that cycle, no slot rule broken, the next run
    * - ``first_cycle``
      - a transfer on every input port and an APB access in the first cycle
        after reset
@@ -987,6 +991,11 @@ sends rounds back to back, and checks every segment against the model.
    * - ``reset_one_cycle``
      - the same with resets of one cycle
      - as ``reset_mid_stream``
+   * - ``reset_one_cycle_steps``
+     - resets of one cycle while a window with a carry into it and out of
+       it is in BP, in OSD, and holds its segment after two beats with the
+       next window started, each followed by a new experiment
+     - as ``reset_mid_stream``, and the carry after each reset
    * - ``enable_toggle``
      - CTRL.enable cleared and set eight times during a stream
      - ``s_syn_tready`` low while clear, started windows committed
@@ -1094,8 +1103,8 @@ report gives its figures in sections of their own.
 The cover points are cover properties in the unit checkers of
 ``dv/bposd/checkers``. They are listed in the following table with the
 tests that hit them. The cover properties of the formal property files
-(``cq_bp_formal_props_*.sv``) are run by ``make formal`` and are not
-counted here.
+(``cq_bp_formal_props_*.sv``) are bound into the testbench like the unit
+checkers, are read by no proof, and are not counted here.
 
 .. list-table::
    :header-rows: 1

@@ -109,7 +109,8 @@ no data corruption or hang.
 - Per-type summary queues joined by experiment number, so one decoder can be
   several experiments behind the other, and frame snapshots over APB.
 - Abort and program errors close both decoders' streams cleanly with one
-  closing round per type, and the result carries the aborted flag.
+  closing round per type, and the result of each experiment so closed
+  carries the aborted flag.
 - A 48-bit time count compared by the sign of the wrapped difference, so
   commands release in their cycle across the wrap, and a `TIME_RESET`
   parameter for the count's value after reset (0 in the product).
