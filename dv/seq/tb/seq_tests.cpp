@@ -49,6 +49,17 @@ bool conclude(SeqBench& bench) {
   return bench.ok();
 }
 
+// One experiment from address 0x100 after a reset, checked in full
+bool run_after_reset(SeqBench& bench, int basis, int mode, int rounds, uint32_t lead) {
+  bench.write(seqreg::ROUND_TIMEOUT, kTimeout);
+  plan(bench, basis, mode, rounds, 0.01, 0.01);
+  Program second(0x100);
+  second.experiment(basis, mode, rounds, lead, kPeriod);
+  second.add(halt());
+  execute(bench, second, 1, 40000);
+  return conclude(bench);
+}
+
 uint32_t reg(SeqBench& bench, uint32_t addr) { return bench.read_now(addr); }
 
 // Fails unless the counter satisfies the test's own expectation
@@ -1329,16 +1340,7 @@ bool test_reset_mid_experiment(const Options& options, uint64_t seed) {
   bench.run_cycles(3000 + bench.rng().below(3000));
   bench.reset(4);
   // The RAMs keep their contents through reset
-  bench.write(seqreg::ROUND_TIMEOUT, kTimeout);
-  plan(bench, 1, 0, 6, 0.01, 0.01);
-  Program second(0x100);
-  second.experiment(1, 0, 6, 100, kPeriod);
-  second.add(halt());
-  bench.load_program(second);
-  bench.run_program(second.base());
-  bench.run_apb();
-  bench.finish_program(1, 40000);
-  return conclude(bench);
+  return run_after_reset(bench, 1, 0, 6, 100);
 }
 
 // One-cycle reset after a finished program
@@ -1355,16 +1357,7 @@ bool test_short_reset(const Options& options, uint64_t seed) {
   bench.finish_program(1, 40000);
   bench.run_cycles(1000);
   bench.reset(1);
-  bench.write(seqreg::ROUND_TIMEOUT, kTimeout);
-  plan(bench, 1, 0, 6, 0.01, 0.01);
-  Program second(0x100);
-  second.experiment(1, 0, 6, 100, kPeriod);
-  second.add(halt());
-  bench.load_program(second);
-  bench.run_program(second.base());
-  bench.run_apb();
-  bench.finish_program(1, 40000);
-  return conclude(bench);
+  return run_after_reset(bench, 1, 0, 6, 100);
 }
 
 // One-cycle reset while round slots wait on slow readouts. The deadline is
@@ -1412,18 +1405,8 @@ bool test_reset_slots_held(const Options& options, uint64_t seed) {
   }
   bench.reset(1);
 
-  // Second run, checked in full
   bench.fabric.set_latency(200, 800);
-  bench.write(seqreg::ROUND_TIMEOUT, kTimeout);
-  plan(bench, 0, 0, 6, 0.01, 0.01);
-  Program second(0x100);
-  second.experiment(0, 0, 6, 20, kPeriod);
-  second.add(halt());
-  bench.load_program(second);
-  bench.run_program(second.base());
-  bench.run_apb();
-  bench.finish_program(1, 40000);
-  return conclude(bench);
+  return run_after_reset(bench, 0, 0, 6, 20);
 }
 
 // Abort while a command waits on m_cmd_tready, released 0 to 5 cycles after
