@@ -316,34 +316,33 @@ bounded proof at depth 30 and the engine's at depth 48 stay on
 smtbmc with yices; none of the other engines ended those within 900 s in
 the last timing of them.
 
-`.ci/run` was timed on a clean clone of commit 82c1cb1 with an empty HOME
+`.ci/run` was timed on a clean clone of commit 097c8f0 with an empty HOME
 and `CI=true`, held to two cores (`taskset -c 0,1`, so `nproc` gives 2),
-while the machine's other six cores were mostly idle. It ended with exit 0
-after 3,272 s (54.5 minutes) with every step passed, against the aim of 80
+while the machine's other six cores were idle. It ended with exit 0 after
+2,481 s (41.4 minutes) with every step passed, against the aim of 80
 minutes and the limit of 120. The first two-core run, before the BP+OSD
-decoder joined and before these cuts, took 122.7 minutes. The eight-core run was made
-right after it on the same machine, on a clean clone of commit 1da099b
-(which adds only the layout rules and their notes, which CI does not
-read): it ended with exit 0 after 1,031 s (17.2 minutes), with the same
-test total and the same mutant and coverage figures.
-Each step's wall clock and CPU time is given in the following table, from
-the step table that `make ci` prints.
+decoder joined and before the changes above, took 122.7 minutes. The
+eight-core run was made just before it on the same machine and commit,
+and ended with exit 0 after 857 s (14.3 minutes), with the same test total
+and the same mutant and coverage figures. Each step's wall clock and CPU
+time is given in the following table, from the step table that `make ci`
+prints.
 
 | Step | Wall clock, 2 cores | CPU time, 2 cores | Start, 2 cores | Wall clock, 8 cores | CPU time, 8 cores | Result, 2 cores |
 |---|---|---|---|---|---|---|
-| `test-dv` | 15:34 | 19:48 | 0:00 | 4:22 | 21:21 | passed, 193 runs |
-| `formal` | 36:36 | 26:04 | 0:00 | 17:10 | 28:11 | passed, 50 proofs and covers |
-| `test-dv_seq` | 8:44 | 5:03 | 15:34 | 5:24 | 5:37 | passed, 200 runs |
-| `test-dv_bposd` | 9:52 | 6:41 | 15:34 | 4:56 | 7:16 | passed, 56 runs |
-| `mutants` | 22:20 | 30:31 | 30:40 | 7:42 | 34:46 | passed, 86 killed, 1 proved equivalent, 3 waived |
-| `test-dv_system` | 6:22 | 6:02 | 24:18 | 4:04 | 6:18 | passed, 17 cases |
-| `lint` | 3:10 | 1:47 | 36:36 | 1:14 | 1:49 | passed |
-| `test-dv_perf` | 12:10 | 8:58 | 39:46 | 7:54 | 10:12 | passed, 7 runs |
-| `test-dv_model` | 2:34 | 2:16 | 51:56 | 2:46 | 2:29 | passed, 6 runs |
-| `test-dv_seq_model` | 0:12 | 0:08 | 53:00 | 0:14 | 0:08 | passed, 25 runs |
-| `test-dv_bposd_model` | 0:18 | 0:11 | 53:00 | 0:20 | 0:12 | passed, 188 runs |
-| `coverage` | 0:10 | 0:06 | 53:12 | 0:08 | 0:06 | passed, the three blocks' figures of section Measured results |
-| `make ci` | 54:30 | 107:41 | | 17:10 | 118:29 | 692 passed, 0 failed |
+| `test-dv` | 12:26 | 15:23 | 0:00 | 2:58 | 14:52 | passed, 199 runs |
+| `formal` | 30:12 | 21:56 | 0:00 | 14:12 | 23:20 | passed, 50 proofs and covers |
+| `test-dv_seq` | 7:24 | 4:22 | 12:26 | 4:18 | 4:33 | passed, 271 runs |
+| `test-dv_bposd` | 7:26 | 4:56 | 12:26 | 3:32 | 5:02 | passed, 58 runs |
+| `mutants` | 15:26 | 21:07 | 23:58 | 5:34 | 25:58 | passed, 86 killed, 1 proved equivalent, 3 waived |
+| `test-dv_system` | 4:08 | 4:05 | 19:50 | 3:06 | 4:39 | passed, 17 cases |
+| `lint` | 2:06 | 1:25 | 30:12 | 1:10 | 1:35 | passed |
+| `test-dv_perf` | 9:02 | 7:12 | 32:18 | 6:16 | 7:53 | passed, 7 runs |
+| `test-dv_model` | 1:40 | 1:27 | 39:24 | 1:38 | 1:30 | passed, 6 runs |
+| `test-dv_seq_model` | 0:12 | 0:06 | 39:24 | 0:08 | 0:05 | passed, 25 runs |
+| `test-dv_bposd_model` | 0:20 | 0:09 | 39:36 | 0:10 | 0:08 | passed, 188 runs |
+| `coverage` | 0:10 | 0:03 | 39:56 | 0:10 | 0:04 | passed, the three blocks' figures of section Measured results |
+| `make ci` | 41:20 | 82:16 | | 14:12 | 89:46 | 771 passed, 0 failed |
 
 The step times of the run before the cuts, on eight cores at commit
 9c7a33b, were mutants 179:56 of CPU time, the decoder's suite 33:11, the
@@ -467,7 +466,7 @@ measured it.
 | Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on; all 62 tests of `dv/seq` pass on the netlist | `make gate`, `make gate-seq-smoke SEQ_GATE_TEST=all` |
 | Formal proofs at D = 3 | timed queue at depth 4, unbounded: every command released or dropped once in push order, a drop only of a conditional command, never before its timestamp by the wrapped time order, a flush keeps only the presented command, and the count matches; frame tracker, unbounded: results in experiment order, each with its own experiment's summaries, the summary, raw-logical and result queues within four, and no summary dropped while each decoder ends only started experiments; round slots, bounded at 16 cycles: slots handed over in tag order, once per allocation, holding results only from beats of their own tag; round credit with the former and both round FIFOs at depth 4, unbounded: at most the FIFO depth reserved, every reserved round owed, in the former or in a FIFO, one round or skip per entry, no write into a full FIFO, and words in write order; each passes through both Yosys front ends | `make formal` |
 | 90% line and branch coverage | 100.0% of 1,004 lines and 100.0% of 358 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` with no exclusion, from the sequencer's testbench and the system cases, and all 98 sequencer cover points of the test plan hit | `make coverage` (in `make ci`) |
-| Tests | the sequencer's testbench: 267 runs pass, 0 known failures (66 tests at `D = 17`, 67 at `D = 3`, 67 at `D = 5` and 67 across the time wrap), among them `clear_race`, `time_wrap`, `start_stall` (ten experiments with `m_result_tready` low), `closing_room`, `summary_overrun` (a fifth summary dropped and counted on each type), and `sq02` and `sq05` for the abort alignments of the design review; the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` (`make -C dv/seq test`, with `pslverr` and `summary_overrun` from a rerun of its three builds after their last edit; `make -C dv/system test`) |
+| Tests | the sequencer's testbench: 271 runs pass, 0 known failures (67 tests at `D = 17`, 68 at `D = 3`, 68 at `D = 5` and 68 across the time wrap), among them `reset_slots_held` (a reset of one cycle with round slots held), `clear_race`, `time_wrap`, `start_stall` (ten experiments with `m_result_tready` low), `closing_room`, `summary_overrun` (a fifth summary dropped and counted on each type), and `sq02` and `sq05` for the abort alignments of the design review; the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` (`make -C dv/seq test`, `make -C dv/system test`) |
 
 The layout figures of `make pnr BLOCK=sequencer` are given in the next
 table, in the units of the decoder's table. Every net is routed, the router
@@ -497,7 +496,7 @@ says otherwise. Each names the make target that measured it.
 | Latency: every window's status beat within 2,400 cycles of its last round and each window within 1,400 cycles of its start, final and forced-OSD windows included | Z checks: worst 1,114 cycles from the last round and 1,113 from the start over 45 windows (18 final, 8 ran OSD, 4 forced to stop at `E_MAX`); X checks 1,119 and 1,118; at `CODE = 1` four windows found by a search in the model stop at `E_MAX` with every row in use, and the worst window takes 1,060 (Z) and 1,059 (X) cycles from its start | `make perf-bposd-latency` |
 | Accuracy in the model at p = q = 1%, 36 rounds: windowed failure rate per experiment within 1.25 times that of whole-experiment BP and OSD-0, at least 100 reference failures | missed: Z checks 1.294 (132 windowed and 102 reference failures in 29,760 experiments), X checks 1.420 (142 and 100 in 34,080 experiments); at `CODE = 1` the ratio is 1.036 and 0.960 | `make -C dv/bposd/model accuracy`, `accuracy-code1` |
 | OSD limits: at most one window in 1,000 invalid because of `K_MAX`, `E_MAX` or `R_MAX`, over at least 3,000 windows in the model | Z checks 2.67e-4 (8 K-limit, 0 row-limit, 5 inconsistent of 30,000 windows, 2,818 ran OSD), X checks 3.33e-4 (10, 0 and 6 of 30,000, 2,768 ran OSD) | `make -C dv/bposd/model osd-limits` |
-| Every window bit-exact with the model (iterations, convergence, OSD use and reason, every committed bit, the carry, segment order) and zero residual syndrome of every valid experiment | checked on every window of every test; 56 runs pass in `make test` (28 tests in each of the builds `c0z` and `c1x`, both codes and both check types), no listed known failure | `make test` (`make -C dv/bposd test`) |
+| Every window bit-exact with the model (iterations, convergence, OSD use and reason, every committed bit, the carry, segment order) and zero residual syndrome of every valid experiment | checked on every window of every test; 58 runs pass in `make test` (29 tests in each of the builds `c0z` and `c1x`, both codes and both check types), no listed known failure | `make test` (`make -C dv/bposd test`) |
 | Cycle budget of the specification, section 6.2 | every step of every window within its bound, checked by the window checker in every test | `make test` |
 | 90% line and branch coverage | 98.6% of 833 lines and 98.0% of 299 branches of `rtl/cq_bp_*.v`, `rtl/cq_osd_*.v` and `rtl/cq_bposd.v`, no exclusion; 17 of the 18 cover points hit, 1 not hit with its reason (known issues) | `make coverage` (in `make ci`) |
 | Mutants | 30 rows drawn over the units, 15 in control logic: 29 killed (m97, drawn in place of m83 whose line went in a timing fix, among them), 1 waived (m68, whose new text equals the old state value) | `make mutants` (in `make ci`) |
@@ -640,12 +639,8 @@ or a step not yet built.
 - A program time left behind `now` for more than 2^47 cycles by an idle
   core is handled by a flag that is covered by reasoning only, because no
   simulation runs that long.
-- The sequencer's `D = 5` build joined `make test` after the two-core and
-  eight-core runs of section CI steps, so their times leave it out. Its
-  build and its 67 tests passed in `make -C dv/seq test` on eight cores,
-  which took 2:52 of CPU time in all with the other three builds' runs
-  and their binaries already built. The simulator's own build of the
-  sequencer's testbench runs at `D = 17` only.
+- The simulator's own build of the sequencer's testbench runs at `D = 17`
+  only.
 - Active reset by CPLAY on the previous round's result works only with
   rounds longer than the spread of the readout latency. The latest-result
   table keeps one result per qubit, so a condition on a round is known only
