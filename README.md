@@ -463,7 +463,7 @@ measured it.
 | 400 MHz at the ASAP7 slow corner | laid out whole at 2.5 ns with +125.2 ps of setup slack at WC and +10.0 ps of hold slack at BC (table below); synthesis at full size meets 2.5 ns by the layout estimate (+11.0 ps), and the worst path with an ideal clock misses by 47.5 ps, in the core's tag to anchor path (known issues) | `make pnr BLOCK=sequencer`, `make synth-seq` |
 | Arrays above 4,096 bits on macros | 12 macros: program RAM on 2 `fakeram7_2048x39`, map RAM on 2 `fakeregfile_128x64`, the queue and both round FIFOs on 8 `fakeregfile_64x64`; 87,332 cells, 13,224 registers, 20,204.8 um2; no divider or latch | `make synth-seq` |
 | Mutants | 30 rows drawn over the sequencer's units, 15 in control logic, on the current RTL: 29 killed, 1 proved equivalent (m61, at `D = 3`, 5 and 17 for both check types) | `make mutants` (in `make ci`), `make -C dv/mutants equiv-m61` |
-| Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on; all 62 tests of `dv/seq` pass on the netlist | `make gate`, `make gate-seq-smoke SEQ_GATE_TEST=all` |
+| Gate level | the synthesized sequencer passes the `noise_z_reset` test bit-exact with its model in lockstep (two experiments of 51 and 22 rounds, both results), and from unknown state every control output is known from the last reset cycle on; all 67 tests of the `D = 17` list of `dv/seq` pass on the netlist | `make gate-seq-smoke`, `make gate-seq-reset`, `make gate-seq-smoke SEQ_GATE_TEST=all` |
 | Formal proofs at D = 3 | timed queue at depth 4, unbounded: every command released or dropped once in push order, a drop only of a conditional command, never before its timestamp by the wrapped time order, a flush keeps only the presented command, and the count matches; frame tracker, unbounded: results in experiment order, each with its own experiment's summaries, the summary, raw-logical and result queues within four, and no summary dropped while each decoder ends only started experiments; round slots, bounded at 16 cycles: slots handed over in tag order, once per allocation, holding results only from beats of their own tag; round credit with the former and both round FIFOs at depth 4, unbounded: at most the FIFO depth reserved, every reserved round owed, in the former or in a FIFO, one round or skip per entry, no write into a full FIFO, and words in write order; each passes through both Yosys front ends | `make formal` |
 | 90% line and branch coverage | 100.0% of 1,004 lines and 100.0% of 358 branches of `rtl/cq_seq_*.v` and `rtl/cq_sequencer.v` with no exclusion, from the sequencer's testbench and the system cases, and all 98 sequencer cover points of the test plan hit | `make coverage` (in `make ci`) |
 | Tests | the sequencer's testbench: 271 runs pass, 0 known failures (67 tests at `D = 17`, 68 at `D = 3`, 68 at `D = 5` and 68 across the time wrap), among them `reset_slots_held` (a reset of one cycle with round slots held), `clear_race`, `time_wrap`, `start_stall` (ten experiments with `m_result_tready` low), `closing_room`, `summary_overrun` (a fifth summary dropped and counted on each type), and `sq02` and `sq05` for the abort alignments of the design review; the system testbench: 17 cases pass, among them short experiments back to back in both bases, one decoder's frames held across four experiments, `m_result_tready` low across eight, aborts at 14 delays, active reset by CPLAY, feed-forward, a shared reset in mid-experiment and a round FIFO at its credit limit | `make test` (`make -C dv/seq test`, `make -C dv/system test`) |
@@ -648,12 +648,13 @@ or a step not yet built.
   for the same ancilla. With a latency of 200 to 800 cycles and 400-cycle
   rounds, 2,206 of 2,304 such CPLAYs were dropped as feedback late, as the
   model predicts, so the system case `active_reset` uses 1,200-cycle rounds.
-- The sequencer's gate-level figures were measured before the summary
-  overrun (ERRORS bit 10, CNT_OVERRUN) was added and the unreachable fetch
-  arms and collector stall path were removed, and `make gate` has not been
-  run on the current RTL. `make synth-seq` and `make pnr BLOCK=sequencer`
-  were rerun on it (figures above), and its mutant and coverage figures
-  come from the `make ci` run given in section CI steps.
+- The sequencer's gate-level targets (`make synth-seq`,
+  `make gate-seq-smoke`, with the default test and with all tests, and
+  `make gate-seq-reset`) ran on the current RTL, and the decoder's
+  (`make gate-smoke`, `make gate-reset`) did not. The gate-level build has
+  no bound checkers, and `make gate-seq-reset` checks the outputs for
+  unknown values from the last reset cycle on, so the first cycle of a
+  reset is checked at gate level only in the two-state runs of the bench.
 - The proofs' and the mutant runs' time limits (`PROOF_TIME`, and the
   mutant build and test limits) count wall-clock seconds, so a heavily
   loaded machine can fail a proof or a mutant row on time even though its
