@@ -98,10 +98,9 @@ Bits  Field
 31:27 segment index within its experiment, modulo 32
 ===== ================================================================
 
-An invalid segment has an all-zero frame delta and zero flips. The stream
-follows the AXI4-Stream rules: once ``m_frame_tvalid`` is high it stays high
-and the word stays stable until accepted. A held ``m_frame`` finally holds
-``s_syn_tready`` low. Nothing is dropped.
+The stream follows the AXI4-Stream rules: once ``m_frame_tvalid`` is high it
+stays high and the word stays stable until accepted. A held ``m_frame``
+finally holds ``s_syn_tready`` low. Nothing is dropped.
 
 5 Registers
 ===========

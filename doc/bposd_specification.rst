@@ -161,13 +161,15 @@ The detector values of window ``k`` are ``delta(u, c) = d(kC + u, c)``,
 except that ``delta(0, c)`` is XORed with the carry ``carry(c)`` when
 ``k > 0``. The carry is the committed measurement correction
 ``m(kC - 1, c)`` of window ``k - 1``. It is zero for the first window of
-every experiment.
+every experiment. Data corrections carry nothing, because a data error flips
+detectors of one round only.
 
-A window that is not final commits ``e(u, q)`` and ``m(u, c)`` for
-``u < C``, and its ``m(C - 1, c)`` becomes the next window's carry. The final
-window commits every round it holds, and the carry is cleared after it. Data
-corrections carry nothing, because a data error flips detectors of one round
-only.
+A window that is not final commits its rounds ``u < C``, and the final
+window commits all ``R`` of its rounds. Bit ``q`` of the segment's frame
+delta is the XOR of ``e(u, q)`` of the window's committed correction
+(section 5.7) over the committed rounds, and measurement corrections do not
+enter it. The same rounds are taken whether the committed correction is the
+BP decisions or the OSD solution.
 
 3.4 Window order
 ----------------
@@ -342,9 +344,10 @@ OSD uncovered, stop E or none   last BP decisions               row limit
 BP unconverged, OSD off         last BP decisions               unconverged
 =============================== =============================== ===============================
 
-The committed correction always sets the carry. A segment with any reason bit
-is invalid. Its frame delta and logical flips are zero, and its reason bits,
-BP fields and OSD flag are reported as run.
+A segment with any reason bit is invalid. Its frame delta and logical flips
+are zero, and its reason bits, BP fields and OSD flag are reported as run.
+The carry of a window that is not final is still taken from its committed
+correction, whether the segment is valid or not.
 
 6 Timing and flow control
 =========================
@@ -583,7 +586,8 @@ Signal               Dir   Width      Meaning
 ``sol_var``          in    VW         the order's ``cand_var``
 ``sol_done``         in    1          from the eliminate unit
 ``done``             out   1          committed, carry updated
-``carry``            out   M          carry for the next window's round 0
+``carry``            out   M          carry for the next window's round 0,
+                                      zero after a final window
 ``busy``             out   1          beats waiting
 ==================== ===== ========== ===================================================
 
