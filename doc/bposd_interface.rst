@@ -126,11 +126,12 @@ Offset Name              Type  Reset        Fields
 0x010  LLR               RW    0x00001212   [7:0] data LLR, [15:8] measurement
                                             LLR, each 1 to 127, a write with
                                             either outside is refused
-0x014  ITER_LIMIT        RW    ``I_MAX``    [5:0] iteration limit; a write of
-                                            ``v = pwdata[7:0]`` stores
-                                            ``max(1, min(v, I_MAX))``
+0x014  ITER_LIMIT        RW    ``I_MAX``    [5:0] iteration limit, 1 to
+                                            ``I_MAX``, written through [7:0]
+                                            as given below
 0x018  SCALE             RW    0x00000002   [2:0] 0 to 4 for 1, 7/8, 3/4, 5/8,
-                                            1/2; a write above 4 is refused
+                                            1/2, a write with [2:0] above 4
+                                            is refused
 0x01C  STATUS            RO    0            [0] busy, [1] OSD running,
                                             [12:8] ring occupancy in rounds
 0x020  ERRORS            W1C   0            [0] protocol, [1] decode (a
@@ -148,18 +149,23 @@ Offset Name              Type  Reset        Fields
 0x04C  CNT_ROUNDS        RO    0            rounds accepted on ``s_syn``
 ====== ================= ===== ============ =======================================
 
-``I_MAX`` is 34 at ``CODE = 0`` and 63 at ``CODE = 1``. ``irq`` is high while
-any ERRORS bit is set together with its IRQ_ENABLE bit. Segment counters and
-the decode error bit count a segment when its status beat is accepted, and
-the protocol bit is set when the closing beat is accepted. The decode bit is
-set by a segment with any of reason bits 16 to 19, and CNT_INVALID counts
-every segment whose valid bit is clear, protocol reason included. The
-register block registers each event before it counts it, so a counter or
-error bit reads its new value from the second cycle after its event.
-Counters are 32 bits and wrap. An error event in the cycle before a write of
-one to its ERRORS bit leaves the bit set. A counter event in the cycle before
-a write to CNT_CLEAR is not counted, and one in the cycle of the write is
-counted after the clear. A read of CNT_CLEAR returns 0.
+``I_MAX`` is 34 at ``CODE = 0`` and 63 at ``CODE = 1``. A write to ITER_LIMIT
+takes the value ``v`` of bits 7:0 and ignores bits 31:8. It stores 1 for
+``v = 0``, ``I_MAX`` for ``v`` from ``I_MAX + 1`` to 255, and ``v``
+otherwise, and it is never refused. A read returns the stored limit in bits
+5:0 with bits 31:6 zero.
+
+``irq`` is high while any ERRORS bit is set together with its IRQ_ENABLE bit.
+Segment counters and the decode error bit count a segment when its status
+beat is accepted, and the protocol bit is set when the closing beat is
+accepted. The decode bit is set by a segment with any of reason bits 16 to
+19, and CNT_INVALID counts every segment whose valid bit is clear, protocol
+reason included. The register block registers each event before it counts
+it, so a counter or error bit reads its new value from the second cycle
+after its event. Counters are 32 bits and wrap. An error event in the cycle
+before a write of one to its ERRORS bit leaves the bit set. A counter event
+in the cycle before a write to CNT_CLEAR is not counted, and one in the cycle
+of the write is counted after the clear. A read of CNT_CLEAR returns 0.
 
 The LLRs, iteration limit, scale and OSD enable are sampled when a window
 starts, so a write takes effect at the next window. Clearing the enable bit
