@@ -377,10 +377,10 @@ with ``m_frame_tready`` high. The OSD steps run only in windows that run OSD.
 Step         Work                                                           Bound (cycles)              ``CODE = 0``
 ============ ============================================================== =========================== ============
 load         read ``W`` ring slots (zero past ``R``), carry into round 0    ``W + 4``                   16
-BP           ``limit`` iterations, each ``W`` rounds through the lanes     ``limit * (W + 8) + 1``     681
-order        presence pass, then one examined variable per cycle           ``W + E_MAX + 16``          284
-eliminate    two cycles per column over ``K_MAX`` columns, then the test   ``2*K_MAX + 8``             264
-solution     one solution variable per cycle                               ``K_MAX + 8``               136
+BP           ``limit`` iterations, each ``W`` rounds through the lanes      ``limit * (W + 8) + 1``     681
+order        presence pass, then one examined variable per cycle            ``W + E_MAX + 16``          284
+eliminate    two cycles per column over ``K_MAX`` columns, then the test    ``2*K_MAX + 8``             264
+solution     one solution variable per cycle                                ``K_MAX + 8``               136
 commit       frame delta, flips, carry and ``F + 1`` beats                  ``F + 9``                   14
 ============ ============================================================== =========================== ============
 
