@@ -951,6 +951,16 @@ sends rounds back to back, and checks every segment against the model.
    * - ``osd_disabled``
      - OSD off at ITER_LIMIT 2 over noisy experiments
      - unconverged windows with the unconverged reason and no OSD
+   * - ``osd_final_fold``
+     - at ITER_LIMIT 1, an experiment of ``W`` rounds and one of
+       ``W + C + 2`` rounds, each with one data qubit flipped in a round
+       below ``C`` and again in a round from ``C`` on of its final window
+       and a pair of errors sharing a check, chosen with the model; a
+       measurement error gives the second final window a carry
+     - a final window committing a consistent OSD solution that flips a
+       data qubit an odd number of times on each side of ``C``: its frame
+       delta is the XOR over all ``R`` rounds, which the test checks differs
+       from the OR of the two parts
    * - ``lengths``
      - experiments of every length from 1 to ``3W`` rounds, random ready
        and gaps

@@ -406,6 +406,139 @@ bool test_osd_disabled(const Options& options) {
   return finish(bench, "osd_disabled");
 }
 
+// A final window's frame delta is the XOR over its R rounds of the
+// committed data correction. osd_final_fold sends final windows, found with
+// the model, in which OSD runs, is consistent and commits its solution, and
+// that solution flips some data qubit an odd number of times in the rounds
+// below C and an odd number of times in the rounds C .. R - 1, so that the
+// frame bit of that qubit is 0 where an OR of the two parts would give 1.
+
+// A window's committed data correction XORed over its rounds first .. last - 1
+std::vector<uint8_t> correction_parity(const Bench& bench, const cqbp::WindowResult& r, int first, int last) {
+  int V = bench.build().V();
+  std::vector<uint8_t> bits(bench.N(), 0);
+  for (int u = first; u < last; ++u) {
+    for (int q = 0; q < bench.N(); ++q) bits[q] ^= r.correction[u * V + q] & 1;
+  }
+  return bits;
+}
+
+// Data qubits of a window's committed correction odd below C and odd from C on
+std::vector<int> odd_both_sides(const Bench& bench, const cqbp::WindowResult& r) {
+  std::vector<uint8_t> low = correction_parity(bench, r, 0, std::min(bench.C(), r.rounds));
+  std::vector<uint8_t> high = correction_parity(bench, r, std::min(bench.C(), r.rounds), r.rounds);
+  std::vector<int> qubits;
+  for (int q = 0; q < bench.N(); ++q) {
+    if (low[q] && high[q]) qubits.push_back(q);
+  }
+  return qubits;
+}
+
+bool osd_final_fold(const Bench& bench, const cqbp::WindowResult& r) {
+  return r.final && r.osd_ran && r.consistent && r.reasons == 0 && r.rounds > bench.C() &&
+         !odd_both_sides(bench, r).empty();
+}
+
+// One data qubit flipped in a round below C and again in a round from C on
+// of the experiment's final window, and a pair of data errors sharing a
+// check in one round of that window, so that BP does not converge at
+// iteration 1. When the final window is not the first, one measurement
+// error in the round before it gives it a carry.
+cqbp::Experiment fold_pattern(const Bench& bench, int rounds, uint64_t seed) {
+  const cqbp::Model& model = bench.model();
+  int C = bench.C(), N = bench.N(), M = bench.M();
+  int first = (bench.windows_of(rounds) - 1) * C;
+  int R = rounds - first;
+  cqbp::Rng rng(seed);
+  std::vector<std::vector<uint8_t>> data(rounds, std::vector<uint8_t>(N, 0));
+  std::vector<std::vector<uint8_t>> meas(rounds, std::vector<uint8_t>(M, 0));
+  int qubit = rng.below(N);
+  data[first + rng.below(C)][qubit] ^= 1;
+  data[first + C + rng.below(R - C)][qubit] ^= 1;
+  int one = rng.below(N);
+  int two = model.edge_qubit(model.qubit_check(one, 0), (model.qubit_edge(one, 0) + 1) % 6);
+  int u = first + rng.below(R);
+  data[u][one] ^= 1;
+  data[u][two] ^= 1;
+  if (first > 0) meas[first - 1][rng.below(M)] = 1;
+  return cqbp::make_experiment_from_errors(bench.build(), data, meas);
+}
+
+std::string qubit_list(const std::vector<int>& qubits) {
+  std::string text;
+  for (int q : qubits) text += (text.empty() ? "" : " ") + std::to_string(q);
+  return text;
+}
+
+// Two experiments at ITER_LIMIT 1: one of W rounds, a single final window of
+// R = W, and one of W + C + 2 rounds, whose final window 2 holds R = W - C + 2
+// rounds and takes a nonzero carry from window 1
+bool test_osd_final_fold(const Options& options) {
+  const std::string name = "osd_final_fold";
+  uint64_t seed = seed_of(options, 511);
+  Bench bench(options, seed);
+  bench.reset(3);
+  cqbp::Settings settings = defaults(bench, 1);
+  int W = bench.W(), C = bench.C();
+  std::vector<Found> chosen;
+  for (int rounds : {W, W + C + 2}) {
+    Found found;
+    int found_carry = 0;
+    bool got = false;
+    for (int t = 0; t < 40 && !got; ++t) {
+      uint64_t pattern_seed = seed * 1000 + static_cast<uint64_t>(rounds) * 100 + t;
+      cqbp::Experiment experiment = fold_pattern(bench, rounds, pattern_seed);
+      std::vector<cqbp::WindowResult> results = bench.model().decode_experiment(experiment.rounds, settings);
+      const cqbp::WindowResult& r = results.back();
+      bool carried = results.size() > 1 && count_ones(results[results.size() - 2].carry) > 0;
+      if (!osd_final_fold(bench, r) || (r.window > 0 && !carried)) continue;
+      found.experiment = experiment;
+      found.window = r.window;
+      found.seed = pattern_seed;
+      found.result = r;
+      found_carry = r.window > 0 ? count_ones(results[results.size() - 2].carry) : 0;
+      got = true;
+    }
+    if (!stimulus(bench, got,
+                  "no final window of " + std::to_string(rounds) + " rounds commits a consistent OSD solution "
+                      "with a data qubit odd in the rounds below C and odd in the rounds from C on" +
+                      (rounds > W ? " and a carry into it" : ""))) {
+      return finish(bench, name);
+    }
+    describe(name.c_str(), found, 0.0);
+
+    // The frame sent is the XOR of the two parts and differs from their OR
+    const cqbp::WindowResult& r = found.result;
+    std::vector<uint8_t> low = correction_parity(bench, r, 0, C);
+    std::vector<uint8_t> high = correction_parity(bench, r, C, r.rounds);
+    std::vector<uint8_t> xor_frame(bench.N()), or_frame(bench.N());
+    for (int q = 0; q < bench.N(); ++q) {
+      xor_frame[q] = low[q] ^ high[q];
+      or_frame[q] = low[q] | high[q];
+    }
+    std::vector<int> both = odd_both_sides(bench, r);
+    std::printf("  %s: %zu rounds, window %d of R = %d rounds from round %d, carry of %d bits into it, data "
+                "qubits odd on both sides of C: %s; frame of %d bits, flips 0x%03x, OR of the two parts %d bits, "
+                "flips 0x%03x\n",
+                name.c_str(), found.experiment.rounds.size(), r.window, r.rounds, r.first_round, found_carry,
+                qubit_list(both).c_str(), count_ones(r.frame), r.flips, count_ones(or_frame),
+                bench.model().logical_flips(or_frame));
+    if (r.frame != xor_frame) bench.fail("testbench: the model's frame is not the XOR of its rounds");
+    if (!stimulus(bench, r.frame != or_frame, "a frame that differs from the OR of its two parts")) {
+      return finish(bench, name);
+    }
+    chosen.push_back(found);
+  }
+
+  write_settings(bench, settings);
+  for (const Found& found : chosen) bench.add_experiment(found.experiment, 0);
+  bench.run(200000);
+  stimulus(bench, bench.windows_checked() == static_cast<int>(bench.expected().size()) &&
+                      bench.tally().osd_ok >= static_cast<int>(chosen.size()),
+           "every window checked, the found final windows among them with a consistent OSD");
+  return finish(bench, name);
+}
+
 // ============================================================================
 // Experiment lengths and streams
 // ============================================================================
@@ -1265,6 +1398,7 @@ void register_tests() {
   registry.push_back({"osd_uncovered_k", test_osd_uncovered_k, "default"});
   registry.push_back({"osd_row_limit", test_osd_row_limit, "default"});
   registry.push_back({"osd_disabled", test_osd_disabled, "default"});
+  registry.push_back({"osd_final_fold", test_osd_final_fold, "default"});
   registry.push_back({"lengths", test_lengths, "default"});
   registry.push_back({"back_to_back", test_back_to_back, "default"});
   registry.push_back({"four_round_stream", test_four_round_stream, "default"});
