@@ -406,14 +406,11 @@ bool test_osd_disabled(const Options& options) {
   return finish(bench, "osd_disabled");
 }
 
-// A final window's frame delta is the XOR over its R rounds of the
-// committed data correction. osd_final_fold sends final windows, found with
-// the model, in which OSD runs, is consistent and commits its solution, and
-// that solution flips some data qubit an odd number of times in the rounds
-// below C and an odd number of times in the rounds C .. R - 1, so that the
-// frame bit of that qubit is 0 where an OR of the two parts would give 1.
+// ============================================================================
+// OSD fold of a final window
+// ============================================================================
 
-// A window's committed data correction XORed over its rounds first .. last - 1
+// committed data correction over rounds first .. last - 1
 std::vector<uint8_t> correction_parity(const Bench& bench, const cqbp::WindowResult& r, int first, int last) {
   int V = bench.build().V();
   std::vector<uint8_t> bits(bench.N(), 0);
@@ -423,7 +420,7 @@ std::vector<uint8_t> correction_parity(const Bench& bench, const cqbp::WindowRes
   return bits;
 }
 
-// Data qubits of a window's committed correction odd below C and odd from C on
+// data qubits odd below C and odd from C on
 std::vector<int> odd_both_sides(const Bench& bench, const cqbp::WindowResult& r) {
   std::vector<uint8_t> low = correction_parity(bench, r, 0, std::min(bench.C(), r.rounds));
   std::vector<uint8_t> high = correction_parity(bench, r, std::min(bench.C(), r.rounds), r.rounds);
