@@ -980,10 +980,15 @@ sends rounds back to back, and checks every segment against the model.
      - a write of ITER_LIMIT whose access phase falls one cycle before,
        in and one cycle after the start of window 1
      - the value sampled in the start cycle
-   * - ``register_reset``, ``register_access``, ``register_errors``
-     - reads after reset, writes and reads of every register, addresses
-       off the map and refused values
-     - reset values, masks, ``pslverr`` with nothing changed
+   * - ``register_reset``, ``register_errors``
+     - reads after reset, addresses off the map and refused values
+     - reset values, ``pslverr`` with nothing changed
+   * - ``register_access``
+     - writes and reads of every register, ITER_LIMIT written with every
+       value of bits 8:0 and with high bits set, then a window needing
+       more than two iterations at ITER_LIMIT written as 0x82
+     - masks, the ITER_LIMIT write rule, the 0x82 window decoded at
+       ``I_MAX``
    * - ``reset_mid_stream``
      - resets of two to five cycles at random points of a stream, each
        followed by an access on every port

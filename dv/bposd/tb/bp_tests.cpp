@@ -650,6 +650,47 @@ uint32_t limits_value(const Bench& bench) {
          (static_cast<uint32_t>(b.E_MAX) << 20);
 }
 
+std::string hex_word(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof(text), "0x%08x", value);
+  return text;
+}
+
+// ITER_LIMIT keeps max(1, min(v, I_MAX)) of v = bits 7:0 of the write
+uint32_t iter_limit_stored(uint32_t written, int imax) {
+  return static_cast<uint32_t>(std::max(1, std::min(static_cast<int>(written & 0xffu), imax)));
+}
+
+// Each value written to ITER_LIMIT and read back. A wrong read fails once,
+// with the first one and the count, so a sweep does not flood the log.
+void sweep_iter_limit(Bench& bench, const std::vector<uint32_t>& writes) {
+  struct Mismatch {
+    int count = 0;
+    uint32_t written = 0, expected = 0, got = 0;
+  };
+  auto mismatch = std::make_shared<Mismatch>();
+  for (uint32_t written : writes) {
+    uint32_t expected = iter_limit_stored(written, bench.I_MAX());
+    bench.apb_write(bpreg::kIterLimit, written);
+    bench.apb_read(bpreg::kIterLimit, [mismatch, written, expected](uint32_t got, bool) {
+      if (got == expected) return;
+      if (mismatch->count++ == 0) {
+        mismatch->written = written;
+        mismatch->expected = expected;
+        mismatch->got = got;
+      }
+    });
+  }
+  bench.run_apb(8 * writes.size() + 100);
+  std::printf("  ITER_LIMIT written and read back with %zu values, %d wrong\n", writes.size(), mismatch->count);
+  if (mismatch->count > 0) {
+    bench.fail("register ITER_LIMIT at " + hex_word(bpreg::kIterLimit) + ": " + std::to_string(mismatch->count) +
+               " of " + std::to_string(writes.size()) + " reads wrong, first after a write of " +
+               hex_word(mismatch->written) + ": expected " + hex_word(mismatch->expected) + " got " +
+               hex_word(mismatch->got));
+  }
+}
+
 void expect_reset_values(Bench& bench) {
   bench.apb_expect(bpreg::kId, 0xffffffffu, bpreg::kIdValue, "ID");
   bench.apb_expect(bpreg::kParams, 0xffffffffu, params_value(bench), "PARAMS");
@@ -704,14 +745,17 @@ bool test_register_access(const Options& options) {
     bench.apb_write(bpreg::kLlr, bpreg::llr_value(llr[0], llr[1]));
     bench.apb_expect(bpreg::kLlr, 0xffffffffu, bpreg::llr_value(llr[0], llr[1]), "LLR");
   }
-  const uint32_t limits[][2] = {{0, 1}, {1, 1}, {5, 5}, {static_cast<uint32_t>(imax), static_cast<uint32_t>(imax)},
-                                {static_cast<uint32_t>(imax + 1), static_cast<uint32_t>(imax)},
-                                {63, static_cast<uint32_t>(imax)}, {200, static_cast<uint32_t>(imax)},
-                                {0xffu, static_cast<uint32_t>(imax)}, {0x103u, 3}, {0xffffff00u, 1}};
-  for (const auto& limit : limits) {
-    bench.apb_write(bpreg::kIterLimit, limit[0]);
-    bench.apb_expect(bpreg::kIterLimit, 0xffffffffu, limit[1], "ITER_LIMIT after " + std::to_string(limit[0]));
+
+  // ITER_LIMIT over every value of bits 8:0, then with high bits set
+  std::vector<uint32_t> writes;
+  for (uint32_t v = 0; v <= 0x1ffu; ++v) writes.push_back(v);
+  for (uint32_t high : {0x80000000u, 0x5a5a5a00u, 0xffffff00u}) {
+    for (uint32_t low : {0x00u, 0x01u, static_cast<uint32_t>(imax), 0x40u, 0x80u, 0x85u, 0xffu}) {
+      writes.push_back(high | low);
+    }
   }
+  sweep_iter_limit(bench, writes);
+
   for (uint32_t scale = 0; scale <= 4; ++scale) {
     bench.apb_write(bpreg::kScale, scale);
     bench.apb_expect(bpreg::kScale, 0xffffffffu, scale, "SCALE");
@@ -764,6 +808,20 @@ bool test_register_access(const Options& options) {
   bench.apb_write(bpreg::kCntClear, 1);
   bench.apb_expect(bpreg::kCntClear, 0xffffffffu, 0, "CNT_CLEAR");
   bench.run_apb(4000);
+
+  // A window at ITER_LIMIT written as 0x82, which stores I_MAX
+  Found slow;
+  cqbp::Settings at_max = defaults(bench, 0, false);
+  auto beyond_two = [](const cqbp::WindowResult& r) { return r.iterations > 2; };
+  if (stimulus(bench, search(bench, 2 * bench.W(), 0.02, 0.02, at_max, seed * 100 + 50, 200, beyond_two, slow),
+               "a window needing more than two iterations")) {
+    describe("more than two iterations at I_MAX", slow, 0.02);
+    bench.apb_write(bpreg::kIterLimit, 0x82);
+    bench.apb_expect(bpreg::kIterLimit, 0xffffffffu, static_cast<uint32_t>(imax), "ITER_LIMIT after 0x82");
+    bench.run_apb();
+    bench.add_experiment(slow.experiment, 0);
+    bench.run(200000);
+  }
   return finish(bench, "register_access");
 }
 
