@@ -311,6 +311,10 @@ void test_iter_limit(Bench& bench) {
                         {kIterMax + 1, kIterMax},
                         {63, kIterMax},
                         {64, kIterMax},
+                        {0x80, kIterMax},
+                        {0x85, kIterMax},
+                        {0x80 + kIterMax, kIterMax},
+                        {0xC0, kIterMax},
                         {255, kIterMax},
                         {0x100, 1},
                         {0xFFFFFF07u, 7}};
