@@ -268,8 +268,8 @@ carries its old and its new text behind a selector,
 the file `cq_mutant.sel` in the folder where the simulation runs. Only row
 N's own run folder holds that file, so every other run of the copy behaves
 as the RTL. A row whose line the selector cannot take (today m29, on a line
-of a function that sets a parameter) is applied alone to a copy of its
-own, and a configuration whose copy does not build falls back to one copy
+of a function that sets a parameter, and m99, a local parameter) is
+applied alone to a copy of its own, and a configuration whose copy does not build falls back to one copy
 per row (`dv/mutants/run.py`, `--own-copies` for the old way throughout).
 The table's kill column names the test that killed the row on its last
 recorded run (`RUN:TEST`). That test runs first and alone, and only when
@@ -278,9 +278,9 @@ first failing test. `make -C dv/mutants mutants-record` copies the kills
 of the last run (`build/mutants/kills.tsv`) into the column. The baseline,
 the tests that pass on the unchanged RTL, is read from the logs of
 `make test` when they are newer than their binaries, and made by the
-testbench makefiles otherwise (the BP+OSD rows run the build `c1z`, which
-`make test` does not build, so the mutant step builds it and runs its
-baseline).
+testbench makefiles otherwise (the drawn BP+OSD rows run the build `c1z`,
+which `make test` does not build, so the mutant step builds it and runs
+its baseline; m98 and m99 run `c0z`).
 
 Verilator's slow code (construction, initial and settle), which runs once,
 is compiled at `-O0` in every testbench. The fast code and the harness are
@@ -496,10 +496,10 @@ says otherwise. Each names the make target that measured it.
 | Latency: every window's status beat within 2,400 cycles of its last round and each window within 1,400 cycles of its start, final and forced-OSD windows included | Z checks: worst 1,114 cycles from the last round and 1,113 from the start over 45 windows (18 final, 8 ran OSD, 4 forced to stop at `E_MAX`); X checks 1,119 and 1,118; at `CODE = 1` four windows found by a search in the model stop at `E_MAX` with every row in use, and the worst window takes 1,060 (Z) and 1,059 (X) cycles from its start | `make perf-bposd-latency` |
 | Accuracy in the model at p = q = 1%, 36 rounds: windowed failure rate per experiment within 1.25 times that of whole-experiment BP and OSD-0, at least 100 reference failures | missed: Z checks 1.294 (132 windowed and 102 reference failures in 29,760 experiments), X checks 1.420 (142 and 100 in 34,080 experiments); at `CODE = 1` the ratio is 1.036 and 0.960 | `make -C dv/bposd/model accuracy`, `accuracy-code1` |
 | OSD limits: at most one window in 1,000 invalid because of `K_MAX`, `E_MAX` or `R_MAX`, over at least 3,000 windows in the model | Z checks 2.67e-4 (8 K-limit, 0 row-limit, 5 inconsistent of 30,000 windows, 2,818 ran OSD), X checks 3.33e-4 (10, 0 and 6 of 30,000, 2,768 ran OSD) | `make -C dv/bposd/model osd-limits` |
-| Every window bit-exact with the model (iterations, convergence, OSD use and reason, every committed bit, the carry, segment order) and zero residual syndrome of every valid experiment | checked on every window of every test; 58 runs pass in `make test` (29 tests in each of the builds `c0z` and `c1x`, both codes and both check types), no listed known failure | `make test` (`make -C dv/bposd test`) |
+| Every window bit-exact with the model (iterations, convergence, OSD use and reason, every committed bit, the carry, segment order) and zero residual syndrome of every valid experiment | checked on every window of every test; 60 runs pass in `make test` (30 tests in each of the builds `c0z` and `c1x`, both codes and both check types), no listed known failure | `make test` (`make -C dv/bposd test`) |
 | Cycle budget of the specification, section 6.2 | every step of every window within its bound, checked by the window checker in every test | `make test` |
 | 90% line and branch coverage | 98.6% of 833 lines and 98.0% of 299 branches of `rtl/cq_bp_*.v`, `rtl/cq_osd_*.v` and `rtl/cq_bposd.v`, no exclusion; 17 of the 18 cover points hit, 1 not hit with its reason (known issues) | `make coverage` (in `make ci`) |
-| Mutants | 30 rows drawn over the units, 15 in control logic: 29 killed (m97, drawn in place of m83 whose line went in a timing fix, among them), 1 waived (m68, whose new text equals the old state value) | `make mutants` (in `make ci`) |
+| Mutants | 30 rows drawn over the units, 15 in control logic: 29 killed (m97, drawn in place of m83 whose line went in a timing fix, among them), 1 waived (m68, whose new text equals the old state value); 2 rows written by hand, m98 (the OSD fold of a final window, `^` to `\|`) and m99 (the ITER_LIMIT field read as seven bits), both killed in `c0z`, by `osd_final_fold` and `register_access` | `make mutants` (in `make ci`) |
 | Formal proofs at `CODE = 1` | elimination at `K_MAX = 2`, `R_MAX = 3`, unbounded: `consistent` exactly when the system has a solution, each solution column once, a pivot column below the candidate count, the solution satisfying the original system, and the step bounds; syndrome ring and window control at `W = 2`, `C = 1`, unbounded: ring count, no acceptance into a full ring, frees of held rounds only, C or R at a time, one final window per closing round, window start only after the previous commit and with its last round held, segment order; each through both Yosys front ends | `make formal` |
 | 400 MHz at the ASAP7 slow corner | synthesis at full size meets 2.5 ns by the layout estimate (+31.0 ps); with an ideal clock and wires by area the worst path fails by 142.1 ps, in the eliminate unit's pending-row mask (`pending_reg`), after three rounds of path fixes; laid out unit by unit at `CODE = 0`, every unit met: every net routed, 0 router DRC, worst setup slack at the slow corner +174.5 ps (ingest), worst hold slack at the fast corner +8.0 ps (engine), every routed netlist proved equal to its RTL (known issues) | `make synth-bposd`, `make pnr BLOCK=bposd` |
 | Posterior and check-state RAMs on 1R1W macros, no behavioural memory above 4,096 bits | 51 `fakeregfile_64x64`, all in the engine (27 for the posterior RAM, 24 for the check-state RAM); flops by unit: engine 13,696, eliminate 35,904, order 10,326, ingest 1,863, commit 900, registers 333, window control 59; 413,154 cells, 63,081 registers, 66,594.6 um2; no divider or latch | `make synth-bposd` |
@@ -708,14 +708,27 @@ or a step not yet built.
   average at most 1,200 cycles.
 - `make test` runs the BP+OSD testbench in the builds `c0z` and `c1x`,
   which cover both codes and both check types between them; `c0x` and
-  `c1z` run with `make -C dv/bposd test-all`, whose last run on the
-  current RTL passed in all four builds before the tests `status_ring`,
-  `accept_at_free` and `osd_commit_held` were added; `status_ring` has run
-  in `c0z`, `c1z` and `c1x`, the other two in `c0z` and `c1x`. The unit
+  `c1z` run with `make -C dv/bposd test-all`, which passed on the current
+  RTL and tests in all four builds (120 runs, each build run on its own
+  with `TEST_BUILDS`). The unit
   testbenches of the engine (`dv/bposd/engine`) and of the OSD units
   (`dv/bposd/osd`) and the register test are not in `make test`, for their
   build time. The testbench counts a logical flip of a valid experiment
   whose frames match the model as a decoder failure, not a test failure.
+- One-line faults tried in scratch copies of the BP+OSD commit and
+  register units left seven that the default tests of `c0z` and `c1z`
+  do not see. In the commit unit, `sol_b_index_reg < N` read as `<=`
+  drops carry bit 0 when the OSD solution of a window that is not final
+  holds the measurement error of check 0 in its round `C - 1`. In the
+  register unit, they are a SCALE write with bits above 2:0 set being
+  refused, a CNT_CLEAR write without bit 0 clearing the counters, a write
+  of one to an ERRORS bit in the cycle after its event clearing it, a
+  CNT_CLEAR write counting a round accepted in the cycle before it,
+  `pslverr` raised on an access during reset, and counters 16 bits wide.
+  Each register fault was shown by a stimulus written in a scratch copy
+  of the testbench, which failed on its fault and passed on this RTL.
+  The commit fault's stimulus was only reasoned out, not run, and none of
+  these is a test yet.
 - One BP+OSD cover point is not hit: a solution stream that ends 1 to 8
   cycles before its commit starts. The window control starts the stream
   only with its commit, which the commit interface allows, so it cannot
