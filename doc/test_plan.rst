@@ -1089,18 +1089,21 @@ status beat against their bounds.
 A test that fails for a shown fault of the RTL, the testbench or the
 specification stays in the suite and is listed in
 ``dv/bposd/known_failures.txt`` with its reason, and
-``dv/bposd/tb/failures.txt`` gives the cut-down case. The listed tests are
-given in the following table.
+``dv/bposd/tb/failures.txt`` gives the cut-down case. A listed test still
+runs and reports, but does not fail ``make test``.
 
-====================== ========== ==================================================
-Test                   Builds     Reason
-====================== ========== ==================================================
-``osd_row_limit``      ``c1z``,   no constructed or noise window at CODE 1 stops at
-                       ``c1x``    E_MAX with R_MAX rows in use, so the test has no
-                                  stimulus
-``perf_latency``       ``c1z``,   no window at CODE 1 runs OSD to E_MAX, so the
-                       ``c1x``    forced E_MAX windows of the target are missing
-====================== ========== ==================================================
+No test is listed at present, and ``dv/bposd/tb/failures.txt`` holds no
+open case. ``osd_row_limit`` and ``perf_latency`` were listed for the
+``c1z`` and ``c1x`` builds, because at CODE 1 the constructed windows reach
+K_MAX candidates before R_MAX rows are in use and no window stopping at
+E_MAX was found. Both tests now fall back to a hill climb on the model's
+scan outcome at ITER_LIMIT 2, which finds windows that stop at E_MAX with
+every row in use and an uncovered defect. In the ``c1x`` run of
+``make test``, ``osd_row_limit`` decodes such a window (128 rows in use and
+128 variables examined) and passes. ``perf_latency`` runs only through
+``make perf-bposd-latency``, whose CODE 1 figures in the README include
+four such windows. The ``c1z`` build runs only under
+``make -C dv/bposd test-all``.
 
 5.6 Coverage
 ------------
@@ -1130,18 +1133,19 @@ checkers, are read by no proof, and are not counted here.
      - Cover points
    * - Syndrome transfers, ``s_syn`` stalls and the full ring
      - ``noise``, ``frame_hold``, ``enable_toggle``
-     - ``c_bp_syn_transfer``, ``c_bp_syn_stall``, ``c_bp_ingest_full``,
-       ``c_bp_ingest_write_and_free``
+     - ``c_bp_syn_transfer``, ``c_bp_syn_stall``, ``c_bp_ingest_full``
+   * - Round accepted in the cycle that a commit frees ring slots
+     - ``accept_at_free``
+     - ``c_bp_ingest_write_and_free``
    * - Protocol error on a closing beat
      - ``protocol_tuser``, ``protocol_tlast``
      - ``c_bp_ingest_protocol``
    * - Final window shorter than ``W``, segment index wrap
      - ``lengths``, ``back_to_back``, ``noise``, ``segment_wrap``
      - ``c_bp_window_final_short``, ``c_bp_window_segment_wrap``
-   * - OSD solution committed, streamed ahead of the commit
+   * - OSD solution committed
      - ``osd_limit_one``, ``osd_consistent``
-     - ``c_bp_window_osd``, ``c_bp_commit_osd``,
-       ``c_bp_commit_stream_before_start``
+     - ``c_bp_window_osd``, ``c_bp_commit_osd``
    * - Invalid segments, stalled status beat, ``m_frame`` stalls
      - ``osd_inconsistent``, ``osd_disabled``, ``frame_hold``, ``noise``
      - ``c_bp_invalid_segment``, ``c_bp_commit_invalid_segment``,
@@ -1150,26 +1154,51 @@ checkers, are read by no proof, and are not counted here.
      - ``register_errors``, ``protocol_tuser``, ``counters_irq``
      - ``c_bp_apb_error``, ``c_bp_regs_refused_write``,
        ``c_bp_regs_bad_address``, ``c_bp_regs_irq``
-   * - Round accepted in the cycle that a commit frees slots, solution
-       stream ended before the commit start
-     - none
-     - ``c_bp_ingest_write_and_free``,
-       ``c_bp_commit_stream_before_start``
+   * - Solution stream ended before the commit start (not hit)
+     - ``osd_commit_held`` aims at it
+     - ``c_bp_commit_stream_before_start``
    * - Cover points
-     - 16 of 18 hit, 2 not hit with their reasons
+     - 17 of 18 hit, 1 not hit with its reason
      - ``make coverage``
    * - Runs
-     - 25 tests in ``c0z`` and ``c1x``, 30 passed and 20 listed as known
-       failures
+     - 30 tests in ``c0z`` and ``c1x``, 60 runs, all passed and none listed
+       as known failures
      - ``make coverage``
 
-The runs reach 754 of 762 lines (99.0%) and 281 of 286 branches (98.3%),
-with no exclusion (``make coverage``). The lines not reached are the
-row-limit reason of the window control, which ``osd_row_limit`` aims at and
-does not reach because of its known failure, the exhausted stop of the OSD
-order unit, which no top-level test aims at (the order unit testbench has
-a configuration, ``c1z-w``, written for it), and the default arms of two
-case statements. One else arm of the commit unit is not reached either.
+The log of ``accept_at_free`` counts one round accepted in a free cycle in
+each build, which accounts for both hits of ``c_bp_ingest_write_and_free``.
+``c_bp_commit_stream_before_start`` is not hit because the window control
+starts the solution stream only with its commit. In ``osd_commit_held`` no
+stream ended while the segment ahead was held past the window's step
+bounds. After the release the commit started 4 to 6 cycles later, and the
+stream ended one cycle per solution column after the commit start. The
+commit interface allows either order, so only a window control that runs
+the stream ahead of the commit can hit the point.
+
+The runs reach 821 of 833 lines (98.6%) and 293 of 299 branches (98.0%),
+with no exclusion (``make coverage``). The lines and branches not reached
+are given in the following table. None of them is aimed at by a top-level
+test.
+
+================== ========= ========= ===========================================
+File               Lines     Branch    Code not reached
+================== ========= ========= ===========================================
+``cq_osd_elim.v``  80-82     77 else   odd-width arm of the pairwise tree of
+                                       ``many_ones``, never taken because R_MAX
+                                       is a power of two at both codes
+``cq_osd_elim.v``  332-335   329 else  odd-width arm of the column pick tree,
+                                       never taken for the same reason
+``cq_osd_elim.v``  176       176 case  default arm of the step state machine
+``cq_osd_order.v`` 376-378   375 if    exhausted stop of the scan, aimed at by
+                                       the ``c1z-w`` configuration of the
+                                       order unit testbench, which
+                                       ``make coverage`` does not measure
+``cq_bp_window.v`` 307       307 case  default arm of the window control state
+                                       machine
+``cq_bp_commit.v`` none      234 else  load state held by a busy output stage,
+                                       which cannot occur because a commit starts
+                                       only with the output stage idle
+================== ========= ========= ===========================================
 
 5.7 Not covered
 ---------------
