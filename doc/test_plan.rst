@@ -1092,18 +1092,14 @@ specification stays in the suite and is listed in
 ``dv/bposd/tb/failures.txt`` gives the cut-down case. A listed test still
 runs and reports, but does not fail ``make test``.
 
-No test is listed at present, and ``dv/bposd/tb/failures.txt`` holds no
-open case. ``osd_row_limit`` and ``perf_latency`` were listed for the
-``c1z`` and ``c1x`` builds, because at CODE 1 the constructed windows reach
-K_MAX candidates before R_MAX rows are in use and no window stopping at
-E_MAX was found. Both tests now fall back to a hill climb on the model's
-scan outcome at ITER_LIMIT 2, which finds windows that stop at E_MAX with
-every row in use and an uncovered defect. In the ``c1x`` run of
-``make test``, ``osd_row_limit`` decodes such a window (128 rows in use and
-128 variables examined) and passes. ``perf_latency`` runs only through
-``make perf-bposd-latency``, whose CODE 1 figures in the README include
-four such windows. The ``c1z`` build runs only under
-``make -C dv/bposd test-all``.
+No test is listed, and ``dv/bposd/tb/failures.txt`` holds no open case.
+At CODE 1 the constructed windows reach K_MAX candidates before R_MAX rows
+are in use, so ``osd_row_limit`` and ``perf_latency`` find their windows
+that stop at E_MAX with every row in use by a hill climb on the model's
+scan outcome at ITER_LIMIT 2. In the ``c1x`` run of ``make test``,
+``osd_row_limit`` decodes such a window (128 rows in use and 128 variables
+examined) and passes. ``perf_latency`` runs only through
+``make perf-bposd-latency``.
 
 5.6 Coverage
 ------------
@@ -1196,8 +1192,9 @@ File               Lines     Branch    Code not reached
 ``cq_bp_window.v`` 307       307 case  default arm of the window control state
                                        machine
 ``cq_bp_commit.v`` none      234 else  load state held by a busy output stage,
-                                       which cannot occur because a commit starts
-                                       only with the output stage idle
+                                       which by reasoning cannot occur, because a
+                                       commit starts only with the output stage
+                                       idle
 ================== ========= ========= ===========================================
 
 5.7 Not covered
