@@ -316,33 +316,36 @@ bounded proof at depth 30 and the engine's at depth 48 stay on
 smtbmc with yices; none of the other engines ended those within 900 s in
 the last timing of them.
 
-`.ci/run` was timed on a clean clone of commit 097c8f0 with an empty HOME
+`.ci/run` was timed on a clean clone of commit fe7bf4f with an empty HOME
 and `CI=true`, held to two cores (`taskset -c 0,1`, so `nproc` gives 2),
-while the machine's other six cores were idle. It ended with exit 0 after
-2,481 s (41.4 minutes) with every step passed, against the aim of 80
-minutes and the limit of 120. The first two-core run, before the BP+OSD
-decoder joined and before the changes above, took 122.7 minutes. The
-eight-core run was made just before it on the same machine and commit,
-and ended with exit 0 after 857 s (14.3 minutes), with the same test total
-and the same mutant and coverage figures. Each step's wall clock and CPU
-time is given in the following table, from the step table that `make ci`
-prints.
+while the machine's other six cores ran no build or test. It ended with
+exit 0 after 1,797 s (30.0 minutes) with every step passed, against the aim
+of 80 minutes and the limit of 120. The first two-core run, before the
+BP+OSD decoder joined and before the changes above, took 122.7 minutes,
+and the run before this one 41.4 minutes with 82:16 of CPU time. Every
+step took less CPU time in this run, and the cause was not looked into
+beyond the cache, which each clone builds afresh. The eight-core run was made
+just before it on the same machine and commit, and ended with exit 0 after
+691 s (11.5 minutes), with the same test total and the same mutant and
+coverage figures. The later commits change only the test plan and this
+file. Each step's wall clock and CPU time is given in the following table,
+from the step table that `make ci` prints.
 
 | Step | Wall clock, 2 cores | CPU time, 2 cores | Start, 2 cores | Wall clock, 8 cores | CPU time, 8 cores | Result, 2 cores |
 |---|---|---|---|---|---|---|
-| `test-dv` | 12:26 | 15:23 | 0:00 | 2:58 | 14:52 | passed, 199 runs |
-| `formal` | 30:12 | 21:56 | 0:00 | 14:12 | 23:20 | passed, 50 proofs and covers |
-| `test-dv_seq` | 7:24 | 4:22 | 12:26 | 4:18 | 4:33 | passed, 271 runs |
-| `test-dv_bposd` | 7:26 | 4:56 | 12:26 | 3:32 | 5:02 | passed, 58 runs |
-| `mutants` | 15:26 | 21:07 | 23:58 | 5:34 | 25:58 | passed, 86 killed, 1 proved equivalent, 3 waived |
-| `test-dv_system` | 4:08 | 4:05 | 19:50 | 3:06 | 4:39 | passed, 17 cases |
-| `lint` | 2:06 | 1:25 | 30:12 | 1:10 | 1:35 | passed |
-| `test-dv_perf` | 9:02 | 7:12 | 32:18 | 6:16 | 7:53 | passed, 7 runs |
-| `test-dv_model` | 1:40 | 1:27 | 39:24 | 1:38 | 1:30 | passed, 6 runs |
-| `test-dv_seq_model` | 0:12 | 0:06 | 39:24 | 0:08 | 0:05 | passed, 25 runs |
-| `test-dv_bposd_model` | 0:20 | 0:09 | 39:36 | 0:10 | 0:08 | passed, 188 runs |
-| `coverage` | 0:10 | 0:03 | 39:56 | 0:10 | 0:04 | passed, the three blocks' figures of section Measured results |
-| `make ci` | 41:20 | 82:16 | | 14:12 | 89:46 | 771 passed, 0 failed |
+| `test-dv` | 7:42 | 10:01 | 0:00 | 2:04 | 10:08 | passed, 199 runs |
+| `formal` | 17:20 | 12:22 | 0:00 | 8:08 | 12:51 | passed, 50 proofs and covers |
+| `test-dv_seq` | 4:54 | 2:54 | 7:42 | 3:04 | 3:12 | passed, 271 runs |
+| `test-dv_bposd` | 4:26 | 3:08 | 7:42 | 2:34 | 3:35 | passed, 60 runs |
+| `mutants` | 14:46 | 20:20 | 15:10 | 6:50 | 22:47 | passed, 88 killed, 1 proved equivalent, 3 waived |
+| `test-dv_system` | 3:02 | 2:52 | 12:08 | 2:14 | 3:20 | passed, 17 cases |
+| `lint` | 1:10 | 0:52 | 17:20 | 0:44 | 0:59 | passed |
+| `test-dv_perf` | 7:22 | 4:38 | 18:30 | 4:04 | 5:14 | passed, 7 runs |
+| `test-dv_model` | 2:06 | 1:03 | 25:52 | 1:22 | 1:14 | passed, 6 runs |
+| `test-dv_seq_model` | 0:10 | 0:04 | 27:58 | 0:06 | 0:05 | passed, 25 runs |
+| `test-dv_bposd_model` | 0:14 | 0:06 | 28:08 | 0:12 | 0:08 | passed, 188 runs |
+| `coverage` | 0:08 | 0:02 | 28:22 | 0:06 | 0:02 | passed, the three blocks' figures of section Measured results |
+| `make ci` | 29:56 | 58:28 | | 11:28 | 63:40 | 773 passed, 0 failed |
 
 The step times of the run before the cuts, on eight cores at commit
 9c7a33b, were mutants 179:56 of CPU time, the decoder's suite 33:11, the
