@@ -19,12 +19,6 @@ namespace {
 // The bench that is stepping receives the probes' calls
 Bench* active_bench = nullptr;
 
-std::string hex(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof(text), "0x%08x", value);
-  return text;
-}
-
 std::string bit_list(const std::vector<uint8_t>& bits) {
   std::ostringstream text;
   int shown = 0;

@@ -780,12 +780,6 @@ uint32_t limits_value(const Bench& bench) {
          (static_cast<uint32_t>(b.E_MAX) << 20);
 }
 
-std::string hex_word(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof(text), "0x%08x", value);
-  return text;
-}
-
 // ITER_LIMIT keeps max(1, min(v, I_MAX)) of v = bits 7:0 of the write
 uint32_t iter_limit_stored(uint32_t written, int imax) {
   return static_cast<uint32_t>(std::max(1, std::min(static_cast<int>(written & 0xffu), imax)));
@@ -814,10 +808,10 @@ void sweep_iter_limit(Bench& bench, const std::vector<uint32_t>& writes) {
   bench.run_apb(8 * writes.size() + 100);
   std::printf("  ITER_LIMIT written and read back with %zu values, %d wrong\n", writes.size(), mismatch->count);
   if (mismatch->count > 0) {
-    bench.fail("register ITER_LIMIT at " + hex_word(bpreg::kIterLimit) + ": " + std::to_string(mismatch->count) +
+    bench.fail("register ITER_LIMIT at " + hex(bpreg::kIterLimit) + ": " + std::to_string(mismatch->count) +
                " of " + std::to_string(writes.size()) + " reads wrong, first after a write of " +
-               hex_word(mismatch->written) + ": expected " + hex_word(mismatch->expected) + " got " +
-               hex_word(mismatch->got));
+               hex(mismatch->written) + ": expected " + hex(mismatch->expected) + " got " +
+               hex(mismatch->got));
   }
 }
 
