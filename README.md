@@ -729,7 +729,7 @@ or a step not yet built.
   refused, a CNT_CLEAR write without bit 0 clearing the counters, a write
   of one to an ERRORS bit in the cycle after its event clearing it, a
   CNT_CLEAR write counting a round accepted in the cycle before it,
-  `pslverr` raised on an access during reset, and counters 16 bits wide.
+  `pslverr` raised on an access during reset, and counters cut to 16 bits.
   Each register fault was shown by a stimulus written in a scratch copy
   of the testbench, which failed on its fault and passed on this RTL.
   The commit fault's stimulus was only reasoned out, not run, and none of
