@@ -245,7 +245,7 @@ void Bench::apply_write(const ApbOp& op, bool error) {
       shadow_.llr_meas = (op.data >> 8) & 0xff;
       break;
     case bpreg::kIterLimit:
-      shadow_.limit = std::max(1, std::min(static_cast<int>(op.data & 0xff), I_MAX()));
+      shadow_.limit = stored_limit(op.data);
       break;
     case bpreg::kScale:
       shadow_.scale = op.data & 7;

@@ -3,6 +3,7 @@
 // ============================================================================
 #pragma once
 
+#include <algorithm>
 #include <chrono>
 #include <cstdint>
 #include <cstdio>
@@ -97,6 +98,11 @@ class Bench {
   int W() const { return build_.W; }
   int C() const { return build_.C; }
   int I_MAX() const { return build_.I_MAX(); }
+
+  // ITER_LIMIT keeps max(1, min(v, I_MAX)) of v = bits 7:0 of a write
+  int stored_limit(uint32_t written) const {
+    return std::max(1, std::min(static_cast<int>(written & 0xffu), I_MAX()));
+  }
 
   // Windows of an experiment of this many rounds, and the local round that
   // completes window k

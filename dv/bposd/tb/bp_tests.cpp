@@ -420,20 +420,13 @@ std::vector<uint8_t> correction_parity(const Bench& bench, const cqbp::WindowRes
   return bits;
 }
 
-// data qubits odd below C and odd from C on
-std::vector<int> odd_both_sides(const Bench& bench, const cqbp::WindowResult& r) {
-  std::vector<uint8_t> low = correction_parity(bench, r, 0, std::min(bench.C(), r.rounds));
-  std::vector<uint8_t> high = correction_parity(bench, r, std::min(bench.C(), r.rounds), r.rounds);
+// data qubits odd in both parts
+std::vector<int> odd_both_sides(const std::vector<uint8_t>& low, const std::vector<uint8_t>& high) {
   std::vector<int> qubits;
-  for (int q = 0; q < bench.N(); ++q) {
-    if (low[q] && high[q]) qubits.push_back(q);
+  for (size_t q = 0; q < low.size(); ++q) {
+    if (low[q] && high[q]) qubits.push_back(static_cast<int>(q));
   }
   return qubits;
-}
-
-bool osd_final_fold(const Bench& bench, const cqbp::WindowResult& r) {
-  return r.final && r.osd_ran && r.consistent && r.reasons == 0 && r.rounds > bench.C() &&
-         !odd_both_sides(bench, r).empty();
 }
 
 // One data qubit flipped in a round below C and again in a round from C on
@@ -481,19 +474,24 @@ bool test_osd_final_fold(const Options& options) {
   for (int rounds : {W, W + C + 2}) {
     Found found;
     int found_carry = 0;
+    std::vector<uint8_t> low, high;
     bool got = false;
     for (int t = 0; t < 40 && !got; ++t) {
       uint64_t pattern_seed = seed * 1000 + static_cast<uint64_t>(rounds) * 100 + t;
       cqbp::Experiment experiment = fold_pattern(bench, rounds, pattern_seed);
       std::vector<cqbp::WindowResult> results = bench.model().decode_experiment(experiment.rounds, settings);
       const cqbp::WindowResult& r = results.back();
-      bool carried = results.size() > 1 && count_ones(results[results.size() - 2].carry) > 0;
-      if (!osd_final_fold(bench, r) || (r.window > 0 && !carried)) continue;
+      int carry = results.size() > 1 ? count_ones(results[results.size() - 2].carry) : 0;
+      if (!r.final || !r.osd_ran || !r.consistent || r.reasons != 0 || r.rounds <= C) continue;
+      if (r.window > 0 && carry == 0) continue;
+      low = correction_parity(bench, r, 0, C);
+      high = correction_parity(bench, r, C, r.rounds);
+      if (odd_both_sides(low, high).empty()) continue;
       found.experiment = experiment;
       found.window = r.window;
       found.seed = pattern_seed;
       found.result = r;
-      found_carry = r.window > 0 ? count_ones(results[results.size() - 2].carry) : 0;
+      found_carry = carry;
       got = true;
     }
     if (!stimulus(bench, got,
@@ -506,14 +504,12 @@ bool test_osd_final_fold(const Options& options) {
 
     // The frame sent is the XOR of the two parts and differs from their OR
     const cqbp::WindowResult& r = found.result;
-    std::vector<uint8_t> low = correction_parity(bench, r, 0, C);
-    std::vector<uint8_t> high = correction_parity(bench, r, C, r.rounds);
     std::vector<uint8_t> xor_frame(bench.N()), or_frame(bench.N());
     for (int q = 0; q < bench.N(); ++q) {
       xor_frame[q] = low[q] ^ high[q];
       or_frame[q] = low[q] | high[q];
     }
-    std::vector<int> both = odd_both_sides(bench, r);
+    std::vector<int> both = odd_both_sides(low, high);
     std::printf("  %s: %zu rounds, window %d of R = %d rounds from round %d, carry of %d bits into it, data "
                 "qubits odd on both sides of C: %s; frame of %d bits, flips 0x%03x, OR of the two parts %d bits, "
                 "flips 0x%03x\n",
@@ -780,11 +776,6 @@ uint32_t limits_value(const Bench& bench) {
          (static_cast<uint32_t>(b.E_MAX) << 20);
 }
 
-// ITER_LIMIT keeps max(1, min(v, I_MAX)) of v = bits 7:0 of the write
-uint32_t iter_limit_stored(uint32_t written, int imax) {
-  return static_cast<uint32_t>(std::max(1, std::min(static_cast<int>(written & 0xffu), imax)));
-}
-
 // Each value written to ITER_LIMIT and read back. A wrong read fails once,
 // with the first one and the count, so a sweep does not flood the log.
 void sweep_iter_limit(Bench& bench, const std::vector<uint32_t>& writes) {
@@ -794,7 +785,7 @@ void sweep_iter_limit(Bench& bench, const std::vector<uint32_t>& writes) {
   };
   auto mismatch = std::make_shared<Mismatch>();
   for (uint32_t written : writes) {
-    uint32_t expected = iter_limit_stored(written, bench.I_MAX());
+    uint32_t expected = static_cast<uint32_t>(bench.stored_limit(written));
     bench.apb_write(bpreg::kIterLimit, written);
     bench.apb_read(bpreg::kIterLimit, [mismatch, written, expected](uint32_t got, bool) {
       if (got == expected) return;
