@@ -328,9 +328,9 @@ beyond the cache, which each clone builds afresh. The eight-core run was made
 just before it on the same machine and commit, and ended with exit 0 after
 691 s (11.5 minutes), with the same test total and the same mutant and
 coverage figures. The later commits change the test plan, this file and
-the BP+OSD testbench's hex formatter (moved into its header), and
-`.ci/run` on eight cores passed again on commit 8421675, in 656 s with
-the same totals. Each step's wall clock and CPU time is given in the following table,
+the BP+OSD testbench (its hex formatter and ITER_LIMIT rule each kept in
+one place), and `.ci/run` on eight cores passed again on commit f63abc6,
+in 669 s with the same totals. Each step's wall clock and CPU time is given in the following table,
 from the step table that `make ci` prints.
 
 | Step | Wall clock, 2 cores | CPU time, 2 cores | Start, 2 cores | Wall clock, 8 cores | CPU time, 8 cores | Result, 2 cores |
